@@ -1,0 +1,224 @@
+Interface
+=========
+
+This page specifies what is seen at the ports of ``ldr_top``: every port, its timing,
+its reset behaviour and the outcome wherever two requests can meet on one word or
+resource. It is written so that a testbench can be built from it alone. The
+transaction-level model in ``dv/top`` follows it.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``IdW``
+     - 4
+     - AXI ID width
+   * - ``WordsLog2``
+     - 19
+     - log2 of the words per channel; tests use 12
+   * - ``FrameCycles``
+     - 4096
+     - nominal frame length in core cycles, a power of two of at least 512
+
+With ``WordsLog2`` below 19 the word address is taken from the low bits of
+``AxADDR[21:3]`` and the upper bits alias.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``clk_i``
+     - 1
+     - core clock, 480 MHz in the reference flow
+   * - ``rst_ni``
+     - 1
+     - synchronous reset of the core domain, active low
+   * - ``channel_id_i``
+     - 2
+     - static channel number strap, 0 to 3
+   * - ``rx_clk_i[l]``
+     - 3
+     - receive clock of link ``l``, recovered by its PHY, nominal rate within ±100 ppm
+   * - ``rx_rst_ni[l]``
+     - 3
+     - synchronous reset of link ``l``'s receive domain, active low
+
+A reset must be held for at least 16 cycles of its clock.
+
+* A core reset alone drives ``cluster_rst_o`` high from its first cycle, drops every
+  ready and valid output of the AXI target within one cycle, sends zero flits on the
+  links and clears all frame state. After it ends the channel zeroes its share array,
+  resynchronizes to the running channels (late join) and keeps ``cluster_rst_o`` high.
+  Until the restart command exists (not built), a channel that joins a running
+  system keeps its cluster in reset.
+* A link receive reset alone clears that link's alignment, slot count and receive
+  pointers. The other links and the core are unaffected. That link's shares are
+  erasures until it re-aligns and sees a marker, so reads keep their value and
+  timing.
+* All four channels released from reset together synchronize their frames, zero
+  their share arrays and release their clusters on the same frame edge.
+
+Cluster
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``cluster_ce_o``
+     - out
+     - cluster clock enable, high on the ``FrameCycles - 1`` active cycles of every frame
+   * - ``cluster_rst_o``
+     - out
+     - cluster reset, active high, released on a frame edge
+   * - ``irq_req_i[7:0]``
+     - in
+     - interrupt requests of the cluster (command phase not built, ignored)
+   * - ``irq_agreed_o[7:0]``
+     - out
+     - agreed interrupt requests (not built, held low)
+   * - ``irq_o``
+     - out
+     - register-file interrupt (not built, held low)
+
+A handshake on any cluster-facing port (AXI, APB, streams) completes only in a cycle
+with ``cluster_ce_o`` high. The cluster is clocked through ``cluster_ce_o``, so in the
+rest of this page a cycle means such a cluster cycle. Every fault-free channel sees
+the same number of cluster cycles in every frame, so identical request streams give
+identical responses on identical cluster cycles.
+
+``cluster_rst_o`` falls on the first frame edge whose frame number is a multiple of 4
+after the channel has synchronized and zeroed its share array. It then stays low
+until the next core reset.
+
+AXI4 target
+-----------
+
+The AXI4 target has the usual five channels with the ports ``s_axi_aw*``,
+``s_axi_w*``, ``s_axi_b*``, ``s_axi_ar*`` and ``s_axi_r*`` listed in ``ldr_top``. The
+address is 22 bits (bytes), data 64 bits, strobes 8 bits and the ID ``IdW`` bits.
+AxLOCK, AxCACHE and AxPROT are accepted and ignored. An exclusive access is answered
+as a normal one with OKAY.
+
+Reads
+~~~~~
+
+* At most 8 read bursts are outstanding. Responses come in order, with the ID of the
+  burst and RLAST on its last beat.
+* The first beat of every read burst is presented on R exactly 31 cluster cycles after
+  its AR handshake (``ReadLatency``), whatever the data, faults, erasures, CRC errors
+  and scrub activity. With the handshake in cycle ``A``, RVALID of the first beat is
+  high in cycle ``A + 31``.
+* Later beats follow in the next processor slots. A beat is absent (RVALID low) in a
+  cycle whose slot belongs to the command phase, a scrub block or the marker, so a
+  burst that meets them shows gaps.
+* ARREADY is high only when the first beat's slot is free, fewer than 8 bursts are
+  outstanding and the R buffer (48 beats) has room for the whole burst. RREADY
+  backpressure stalls new AR handshakes, never a beat already accepted.
+* A read beat whose word is uncorrectable returns zero data with SLVERR. The other
+  beats of the burst are unaffected.
+* A burst that is not INCR, an INCR burst of more than 16 beats, or a burst that
+  crosses a 4 KiB boundary reads no memory and returns ARLEN + 1 beats of zero data
+  with SLVERR. Its first beat appears at the constant latency, and no further AR
+  handshake happens until its last beat has left.
+* A narrow read (ARSIZE below 3) returns, in each beat, the whole 64-bit word that
+  holds the beat's address.
+
+Writes
+~~~~~~
+
+* Beats of one burst that fall in one 64-bit word are merged. A word whose merged
+  strobe is full is written directly. Any other word is written by a read-modify-write
+  through the exchange.
+* If the read of a read-modify-write is uncorrectable, that word is left unchanged and
+  the burst's B response is SLVERR. The other words of the burst are written.
+* An illegal write burst (as for reads) consumes its data, writes nothing and answers
+  SLVERR.
+* B responses leave in AW order, each once every word of its burst is queued for the
+  share array.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+Every outcome below is identical in every fault-free channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - write, then a read whose AR handshake is after the write's B handshake
+     - the read returns the new value
+   * - read and a write to the same word in flight at once (AR before the write's B)
+     - each beat returns the old or the new value of its word, as the share request of
+       that beat falls before or after the write is queued
+   * - full write after a partial write to the same word, or the reverse
+     - applied in AW order; the later write always wins
+   * - two partial writes to the same word
+     - applied in AW order, the second merge sees the first
+   * - writes to one word with different IDs
+     - applied in AW order, B in AW order
+   * - scrub or rebuild write-back and a processor write to the same word
+     - the processor write wins; the write-back is dropped if the processor write was
+       queued after the scrub read
+   * - configuration commit and requests in flight
+     - the register file is not built; schedule settings take effect two frame edges
+       after they are written, so no accepted beat changes slot
+   * - read burst that crosses a frame edge, the command phase or a scrub block
+     - the first-beat latency is unchanged; later beats show gaps
+
+APB4 registers
+--------------
+
+The register file is not built yet. Every access completes in its first access cycle
+with PREADY and PSLVERR high and PRDATA zero. PREADY is low while the core domain is
+in reset.
+
+Streams
+-------
+
+The input and output streams belong to the command phase, which is not built yet.
+``s_axis_tready_o`` and ``m_axis_tvalid_o`` are held low.
+
+Links
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``tx_data_o[l]``
+     - out
+     - one 40-bit flit per core cycle to the PHY of link ``l``
+   * - ``rx_valid_i[l]``
+     - in
+     - receive word valid, in ``rx_clk_i[l]``'s domain
+   * - ``rx_data_i[l]``
+     - in
+     - 40-bit receive word with an unknown fixed bit rotation
+
+Link ``l`` of channel ``k`` connects to channel ``(k + 1 + l) mod 4``. The flit format,
+CRC and control flits are given in :doc:`specification`. The PHY adds a fixed
+latency of 12 cycles and delivers a continuous word stream in its recovered clock.
+``tx_data_o`` is zero while the core domain is in reset.
+
+Simulation access
+-----------------
+
+The testbench may read and write one channel's stored shares through the simulation
+model of the SRAM wrapper, to inject corrupted shares. The path and the mapping of a
+word to a bank and row are given in :doc:`units/share`.

@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the mutant table, and run them against their tests.
+
+  mutants.py draw UNIT COUNT   add COUNT rows for UNIT (lines drawn with shuf)
+  mutants.py run [ID ...]      apply each row to a copy of the tree and run its test
+"""
+import hashlib
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+SEED_TEXT = b"ladder-ccdl mutant draw"
+HEADER = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
+
+# Units, their RTL files and the test that must kill their mutants.
+UNITS = {
+    "codec": (["rtl/ldr_enc.sv", "rtl/ldr_dec*.sv"], "test-codec"),
+    "share": (["rtl/ldr_share*.sv", "rtl/ldr_sram.sv"], "test-share"),
+    "axi": (["rtl/ldr_axi*.sv"], "test-axi"),
+    "link": (["rtl/ldr_link*.sv"], "test-link"),
+    "xsched": (["rtl/ldr_xsched*.sv"], "test-xsched"),
+    "frame": (["rtl/ldr_frame*.sv"], "test-frame"),
+}
+
+# Fixed operator list, tried in this order on the drawn line.
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r">=", ">"),
+    (r"(?<![<>=!])>(?!=)", ">="),
+    (r"\+ 1\b", "- 1"),
+    (r"- 1\b", "+ 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![&|~^])&(?![&])", "|"),
+    (r"(?<![|])\|(?![|])", "&"),
+    (r"\^", "|"),
+    (r"~(?=[A-Za-z_(])", ""),
+    (r"!(?=[A-Za-z_(])", ""),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|en|full|empty|count|credit|lock)\w*")
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|localparam|typedef|"
+                  r"logic|assert|assume|cover|\)|\(|begin|end|`|function|endfunction|default:)")
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for line in TABLE.read_text().splitlines()[1:]:
+        if line.strip():
+            rows.append(dict(zip(HEADER, line.split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    lines = ["\t".join(HEADER)]
+    lines += ["\t".join(row[h] for h in HEADER) for row in rows]
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        new, count = re.subn(pattern, replacement, text, count=1)
+        if count and new != text:
+            return new
+    return None
+
+
+def candidates(unit):
+    patterns, _ = UNITS[unit]
+    files = sorted({p for pat in patterns for p in ROOT.glob(pat)})
+    pool = {"control": [], "data": []}
+    for path in files:
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if SKIP.match(text) or mutate(text) is None:
+                continue
+            kind = "control" if CONTROL.search(text) else "data"
+            pool[kind].append(f"{path.relative_to(ROOT)}:{number}")
+    return pool
+
+
+def shuf(items):
+    # shuf reads its randomness from a fixed byte stream, so a draw can be repeated.
+    source = ROOT / "build" / "mutants" / "random_source"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    stream = b"".join(hashlib.sha256(SEED_TEXT + str(i).encode()).digest() for i in range(4096))
+    source.write_bytes(stream)
+    result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(items),
+                            capture_output=True, text=True, check=True)
+    return [item for item in result.stdout.splitlines() if item]
+
+
+def draw(unit, count):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = candidates(unit)
+    wanted = {"control": (count + 1) // 2, "data": count // 2}
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    for kind in ("control", "data"):
+        picked = 0
+        for site in shuf(pool[kind]):
+            if picked == wanted[kind]:
+                break
+            file, line = site.rsplit(":", 1)
+            if (file, line) in taken:
+                continue
+            old = (ROOT / file).read_text().splitlines()[int(line) - 1]
+            rows.append({"id": str(next_id), "unit": unit, "class": kind, "file": file,
+                         "line": line, "old": old.strip(), "new": mutate(old).strip(),
+                         "test": UNITS[unit][1], "waiver": "-"})
+            taken.add((file, line))
+            next_id += 1
+            picked += 1
+    write_table(rows)
+
+
+def run_one(row):
+    work = ROOT / "build" / "mutants" / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    path = work / row["file"]
+    lines = path.read_text().splitlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "STALE"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    path.write_text("\n".join(lines) + "\n")
+    log = work / "mutant.log"
+    with log.open("w") as handle:
+        result = subprocess.run(["make", "-C", str(work), row["test"]],
+                                stdout=handle, stderr=subprocess.STDOUT)
+    text = log.read_text()
+    if result.returncode and "Exiting due to" in text:
+        # A build error is no kill.
+        return row, "NOBUILD"
+    return row, "KILLED" if result.returncode else "SURVIVED"
+
+
+def run(ids):
+    rows = [row for row in read_table() if not ids or row["id"] in ids]
+    with ThreadPoolExecutor(max_workers=4) as pool:
+        results = list(pool.map(run_one, rows))
+    failed = 0
+    for row, verdict in results:
+        waived = row["waiver"] != "-"
+        print(f"mutant {row['id']:>2} {row['unit']:<6} {row['file']}:{row['line']} {verdict}"
+              + (f" (waived: {row['waiver']})" if waived and verdict == "SURVIVED" else ""))
+        if verdict in ("STALE", "NOBUILD") or (verdict == "SURVIVED" and not waived):
+            failed += 1
+    print(f"mutants: {len(results) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    if len(sys.argv) >= 4 and sys.argv[1] == "draw":
+        draw(sys.argv[2], int(sys.argv[3]))
+    elif len(sys.argv) >= 2 and sys.argv[1] == "run":
+        sys.exit(run(sys.argv[2:]))
+    else:
+        print(__doc__)
+        sys.exit(2)

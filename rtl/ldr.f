@@ -1,0 +1,16 @@
+rtl/ldr_pkg.sv
+rtl/ldr_time_if.sv
+rtl/ldr_sched_if.sv
+rtl/ldr_cfg_if.sv
+rtl/ldr_axi_if.sv
+rtl/ldr_shreq_if.sv
+rtl/ldr_shrd_if.sv
+rtl/ldr_dec_if.sv
+rtl/ldr_res_if.sv
+rtl/ldr_cmd_if.sv
+rtl/ldr_xtx_if.sv
+rtl/ldr_xrx_if.sv
+rtl/ldr_marker_if.sv
+rtl/ldr_linkstat_if.sv
+-f rtl/ldr_units.f
+rtl/ldr_top.sv

@@ -1,0 +1,6 @@
+rtl/chk/ldr_codec_chk.sv
+rtl/chk/ldr_share_chk.sv
+rtl/chk/ldr_axi_chk.sv
+rtl/chk/ldr_link_chk.sv
+rtl/chk/ldr_xsched_chk.sv
+rtl/chk/ldr_frame_chk.sv

@@ -1,0 +1,127 @@
+// Shared widths, field layouts and schedule constants of one Ladder-CCDL channel.
+package ldr_pkg;
+
+  // Not every build uses every shared constant.
+  /* verilator lint_off UNUSEDPARAM */
+
+  // CHANNELS AND CODE
+  localparam int unsigned NumChannels = 4;
+  localparam int unsigned NumLinks = 3;
+  localparam int unsigned ChanW = 2;
+  localparam int unsigned DataW = 64;
+  localparam int unsigned StrbW = DataW / 8;
+  localparam int unsigned ShareW = 32;
+  localparam int unsigned SymW = 8;
+  localparam int unsigned NumCodewords = 4;  // one per 16-bit half of a word
+  localparam int unsigned SyndW = 16;  // two syndrome symbols per codeword
+
+  // ADDRESSES
+  localparam int unsigned AxiAddrW = 22;  // byte address, 4 MiB
+  localparam int unsigned WordAddrW = 19;  // full-size word address
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+
+  // TIME BASE
+  localparam int unsigned SlotW = 12;
+  localparam int unsigned FrameNumW = 16;
+  localparam int unsigned FrameCyclesFull = 4096;
+  localparam int unsigned BeaconPeriod = 256;
+  localparam int unsigned SubframeW = 8;
+  localparam int unsigned StampW = 8;  // active-cycle stamp for write-back ordering
+  localparam int unsigned IrqW = 8;
+
+  // READ PIPELINE, IN SLOTS
+  localparam int unsigned ArToReq = 1;  // AR handshake to share request
+  localparam int unsigned ReqToTx = 4;  // share request to flit launch
+  localparam int unsigned ArToTx = ArToReq + ReqToTx;
+  localparam int unsigned ReleaseDelay = 22;  // launch to release of all four shares (D)
+  localparam int unsigned DecodeStages = 3;
+  localparam int unsigned ReadLatency = 31;  // AR handshake to first RVALID
+  localparam int unsigned RbufBeats = 48;
+  localparam int unsigned MaxOutstandingReads = 8;
+  localparam int unsigned MaxBurstBeats = 16;
+
+  // FRAME SCHEDULE, IN TRANSMIT SLOTS
+  localparam int unsigned MarkerSlot = 0;
+  localparam int unsigned Cmd1First = 1;
+  localparam int unsigned Cmd1Slots = 8;
+  localparam int unsigned Cmd2First = 32;
+  localparam int unsigned Cmd2Slots = 16;
+  localparam int unsigned CmdDeliverySlot = Cmd2First + Cmd2Slots + ReleaseDelay + 2;
+  localparam int unsigned ScrubBlocks = 16;
+  localparam int unsigned ScrubBlockSlots = 4;
+  localparam int unsigned MinFrameCycles = 512;
+
+  typedef enum logic [2:0] {
+    SlotMarker  = 3'd0,
+    SlotCmd1    = 3'd1,
+    SlotCmd2    = 3'd2,
+    SlotScrub   = 3'd3,
+    SlotRebuild = 3'd4,
+    SlotProc    = 3'd5
+  } slot_kind_e;
+
+  // LINK FLITS
+  localparam int unsigned FlitW = 40;
+  localparam int unsigned PayloadW = 32;
+  localparam int unsigned CrcW = 8;
+  localparam logic [CrcW-1:0] CrcPoly = 8'h07;  // x^8 + x^2 + x + 1, zero initial value
+  localparam logic [CrcW-1:0] CrcCosetData = 8'hA5;
+  localparam logic [CrcW-1:0] CrcCosetCtrl = 8'h5A;
+
+  typedef enum logic [3:0] {
+    CtrlNone   = 4'd0,
+    CtrlMarker = 4'd1,
+    CtrlSlack  = 4'd2,
+    CtrlIdle   = 4'd3,
+    CtrlBeacon = 4'd4
+  } ctrl_kind_e;
+
+  // control flit payload
+  typedef struct packed {
+    ctrl_kind_e           kind;
+    logic [FrameNumW-1:0] frame;
+    logic [3:0]           state;
+    logic [SubframeW-1:0] subframe;
+  } ctrl_payload_t;
+
+  function automatic logic [CrcW-1:0] crc8(input logic [PayloadW-1:0] payload);
+    logic [CrcW-1:0] crc;
+    crc = '0;
+    for (int i = PayloadW - 1; i >= 0; i--) begin
+      if (crc[CrcW-1] ^ payload[i]) begin
+        crc = {crc[CrcW-2:0], 1'b0} ^ CrcPoly;
+      end else begin
+        crc = {crc[CrcW-2:0], 1'b0};
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [FlitW-1:0] make_flit(input logic [PayloadW-1:0] payload,
+                                                  input logic is_ctrl);
+    logic [CrcW-1:0] coset;
+    coset = is_ctrl ? CrcCosetCtrl : CrcCosetData;
+    return {payload, crc8(payload) ^ coset};
+  endfunction
+
+  // DECODER STATUS
+  typedef enum logic [1:0] {
+    CwClean     = 2'd0,
+    CwCorrected = 2'd1,
+    CwErased    = 2'd2,  // erased symbols rebuilt, no error found
+    CwUncorr    = 2'd3
+  } cw_status_e;
+
+  // COMMITTED CONFIGURATION DEFAULTS
+  localparam int unsigned LinkCompW = 6;
+  localparam logic [LinkCompW-1:0] LinkCompReset = 6'd20;
+
+  // AXI RESPONSES
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlverr = 2'b10;
+  localparam logic [1:0] BurstIncr = 2'b01;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage

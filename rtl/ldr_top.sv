@@ -1,0 +1,342 @@
+// One Ladder-CCDL channel: share memory, exchange links and frame clock.
+module ldr_top
+  import ldr_pkg::*;
+#(
+    parameter int unsigned IdW = 4,
+    parameter int unsigned WordsLog2 = WordAddrW,
+    parameter int unsigned FrameCycles = FrameCyclesFull
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [ChanW-1:0] channel_id_i,
+
+    // AXI4 TARGET
+    input  logic [     IdW-1:0] s_axi_awid_i,
+    input  logic [AxiAddrW-1:0] s_axi_awaddr_i,
+    input  logic [         7:0] s_axi_awlen_i,
+    input  logic [         2:0] s_axi_awsize_i,
+    input  logic [         1:0] s_axi_awburst_i,
+    input  logic                s_axi_awlock_i,
+    input  logic [         3:0] s_axi_awcache_i,
+    input  logic [         2:0] s_axi_awprot_i,
+    input  logic                s_axi_awvalid_i,
+    output logic                s_axi_awready_o,
+    input  logic [   DataW-1:0] s_axi_wdata_i,
+    input  logic [   StrbW-1:0] s_axi_wstrb_i,
+    input  logic                s_axi_wlast_i,
+    input  logic                s_axi_wvalid_i,
+    output logic                s_axi_wready_o,
+    output logic [     IdW-1:0] s_axi_bid_o,
+    output logic [         1:0] s_axi_bresp_o,
+    output logic                s_axi_bvalid_o,
+    input  logic                s_axi_bready_i,
+    input  logic [     IdW-1:0] s_axi_arid_i,
+    input  logic [AxiAddrW-1:0] s_axi_araddr_i,
+    input  logic [         7:0] s_axi_arlen_i,
+    input  logic [         2:0] s_axi_arsize_i,
+    input  logic [         1:0] s_axi_arburst_i,
+    input  logic                s_axi_arlock_i,
+    input  logic [         3:0] s_axi_arcache_i,
+    input  logic [         2:0] s_axi_arprot_i,
+    input  logic                s_axi_arvalid_i,
+    output logic                s_axi_arready_o,
+    output logic [     IdW-1:0] s_axi_rid_o,
+    output logic [   DataW-1:0] s_axi_rdata_o,
+    output logic [         1:0] s_axi_rresp_o,
+    output logic                s_axi_rlast_o,
+    output logic                s_axi_rvalid_o,
+    input  logic                s_axi_rready_i,
+
+    // APB4 REGISTERS
+    input  logic [ApbAddrW-1:0] apb_paddr_i,
+    input  logic                apb_psel_i,
+    input  logic                apb_penable_i,
+    input  logic                apb_pwrite_i,
+    input  logic [ApbDataW-1:0] apb_pwdata_i,
+    input  logic [         3:0] apb_pstrb_i,
+    input  logic [         2:0] apb_pprot_i,
+    output logic [ApbDataW-1:0] apb_prdata_o,
+    output logic                apb_pready_o,
+    output logic                apb_pslverr_o,
+
+    // INPUT STREAM
+    input  logic [DataW-1:0] s_axis_tdata_i,
+    input  logic [StrbW-1:0] s_axis_tkeep_i,
+    input  logic             s_axis_tlast_i,
+    input  logic             s_axis_tvalid_i,
+    output logic             s_axis_tready_o,
+
+    // OUTPUT STREAM
+    output logic [DataW-1:0] m_axis_tdata_o,
+    output logic [StrbW-1:0] m_axis_tkeep_o,
+    output logic             m_axis_tlast_o,
+    output logic [ChanW-1:0] m_axis_tid_o,
+    output logic             m_axis_tvalid_o,
+    input  logic             m_axis_tready_i,
+
+    // CLUSTER
+    output logic            cluster_ce_o,
+    output logic            cluster_rst_o,
+    input  logic [IrqW-1:0] irq_req_i,
+    output logic [IrqW-1:0] irq_agreed_o,
+    output logic            irq_o,
+
+    // LINKS
+    output logic [NumLinks-1:0][FlitW-1:0] tx_data_o,
+    input  logic [NumLinks-1:0]            rx_clk_i,
+    input  logic [NumLinks-1:0]            rx_rst_ni,
+    input  logic [NumLinks-1:0]            rx_valid_i,
+    input  logic [NumLinks-1:0][FlitW-1:0] rx_data_i
+);
+
+  // UNIT INTERCONNECT
+  ldr_time_if tbase ();
+  ldr_sched_if sched ();
+  ldr_cfg_if cfg ();
+  ldr_axi_if #(.IdW(IdW)) axi ();
+  ldr_shreq_if proc_req ();
+  ldr_shreq_if scrub_req ();
+  ldr_shreq_if rebuild_req ();
+  ldr_shrd_if share_rd ();
+  ldr_dec_if dec ();
+  ldr_res_if res ();
+  ldr_cmd_if cmd ();
+  ldr_xtx_if link_tx0 ();
+  ldr_xtx_if link_tx1 ();
+  ldr_xtx_if link_tx2 ();
+  ldr_xrx_if link_rx0 ();
+  ldr_xrx_if link_rx1 ();
+  ldr_xrx_if link_rx2 ();
+  ldr_marker_if marker0 ();
+  ldr_marker_if marker1 ();
+  ldr_marker_if marker2 ();
+  ldr_linkstat_if link_stat0 ();
+  ldr_linkstat_if link_stat1 ();
+  ldr_linkstat_if link_stat2 ();
+
+  logic init_busy;
+  logic cluster_rst_q;
+
+  // AXI PORTS
+  assign axi.awid = s_axi_awid_i;
+  assign axi.awaddr = s_axi_awaddr_i;
+  assign axi.awlen = s_axi_awlen_i;
+  assign axi.awsize = s_axi_awsize_i;
+  assign axi.awburst = s_axi_awburst_i;
+  assign axi.awvalid = s_axi_awvalid_i;
+  assign s_axi_awready_o = axi.awready;
+  assign axi.wdata = s_axi_wdata_i;
+  assign axi.wstrb = s_axi_wstrb_i;
+  assign axi.wlast = s_axi_wlast_i;
+  assign axi.wvalid = s_axi_wvalid_i;
+  assign s_axi_wready_o = axi.wready;
+  assign s_axi_bid_o = axi.bid;
+  assign s_axi_bresp_o = axi.bresp;
+  assign s_axi_bvalid_o = axi.bvalid;
+  assign axi.bready = s_axi_bready_i;
+  assign axi.arid = s_axi_arid_i;
+  assign axi.araddr = s_axi_araddr_i;
+  assign axi.arlen = s_axi_arlen_i;
+  assign axi.arsize = s_axi_arsize_i;
+  assign axi.arburst = s_axi_arburst_i;
+  assign axi.arvalid = s_axi_arvalid_i;
+  assign s_axi_arready_o = axi.arready;
+  assign s_axi_rid_o = axi.rid;
+  assign s_axi_rdata_o = axi.rdata;
+  assign s_axi_rresp_o = axi.rresp;
+  assign s_axi_rlast_o = axi.rlast;
+  assign s_axi_rvalid_o = axi.rvalid;
+  assign axi.rready = s_axi_rready_i;
+
+  // FRAME CLOCK
+  ldr_frame #(
+      .FrameCycles(FrameCycles)
+  ) u_frame (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .channel_id_i(channel_id_i),
+      .init_busy_i (init_busy),
+      .cfg         (cfg),
+      .marker0     (marker0),
+      .marker1     (marker1),
+      .marker2     (marker2),
+      .tbase       (tbase)
+  );
+
+  assign cluster_ce_o = tbase.active;
+
+  // Cluster reset is registered so that it is asserted from the first reset cycle.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cluster_rst_q <= 1'b1;
+    end else begin
+      cluster_rst_q <= ~tbase.started;
+    end
+  end
+
+  assign cluster_rst_o = cluster_rst_q;
+
+  // SLOT SCHEDULE AND EXCHANGE
+  ldr_xsched #(
+      .FrameCycles(FrameCycles)
+  ) u_xsched (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .channel_id_i(channel_id_i),
+      .tbase       (tbase),
+      .cfg         (cfg),
+      .sched       (sched),
+      .share_rd    (share_rd),
+      .tx0         (link_tx0),
+      .tx1         (link_tx1),
+      .tx2         (link_tx2),
+      .rx0         (link_rx0),
+      .rx1         (link_rx1),
+      .rx2         (link_rx2),
+      .cmd         (cmd),
+      .dec         (dec)
+  );
+
+  // LINKS
+  ldr_link u_link0 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rx_clk_i  (rx_clk_i[0]),
+      .rx_rst_ni (rx_rst_ni[0]),
+      .tbase     (tbase),
+      .tx        (link_tx0),
+      .rx        (link_rx0),
+      .marker    (marker0),
+      .stat      (link_stat0),
+      .tx_data_o (tx_data_o[0]),
+      .rx_valid_i(rx_valid_i[0]),
+      .rx_data_i (rx_data_i[0])
+  );
+
+  ldr_link u_link1 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rx_clk_i  (rx_clk_i[1]),
+      .rx_rst_ni (rx_rst_ni[1]),
+      .tbase     (tbase),
+      .tx        (link_tx1),
+      .rx        (link_rx1),
+      .marker    (marker1),
+      .stat      (link_stat1),
+      .tx_data_o (tx_data_o[1]),
+      .rx_valid_i(rx_valid_i[1]),
+      .rx_data_i (rx_data_i[1])
+  );
+
+  ldr_link u_link2 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rx_clk_i  (rx_clk_i[2]),
+      .rx_rst_ni (rx_rst_ni[2]),
+      .tbase     (tbase),
+      .tx        (link_tx2),
+      .rx        (link_rx2),
+      .marker    (marker2),
+      .stat      (link_stat2),
+      .tx_data_o (tx_data_o[2]),
+      .rx_valid_i(rx_valid_i[2]),
+      .rx_data_i (rx_data_i[2])
+  );
+
+  // SHARE MEMORY
+  ldr_share #(
+      .WordsLog2(WordsLog2)
+  ) u_share (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .tbase      (tbase),
+      .sched      (sched),
+      .proc       (proc_req),
+      .scrub      (scrub_req),
+      .rebuild    (rebuild_req),
+      .rd         (share_rd),
+      .init_busy_o(init_busy)
+  );
+
+  // DECODER
+  ldr_dec u_dec (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .tbase (tbase),
+      .dec   (dec),
+      .res   (res)
+  );
+
+  // AXI FRONT END
+  ldr_axi #(
+      .IdW(IdW)
+  ) u_axi (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .channel_id_i(channel_id_i),
+      .flush_i     (1'b0),
+      .tbase       (tbase),
+      .sched       (sched),
+      .axi         (axi),
+      .shreq       (proc_req),
+      .res         (res)
+  );
+
+  // UNBUILT UNITS
+  // Scrub, rebuild, command phase, fault policy and registers are not built yet.
+  // Their ports hold idle values and their schedule slots carry fillers.
+  assign cfg.exclude = '0;
+  assign cfg.link_comp = {NumLinks{LinkCompReset}};
+  assign cfg.scrub_en = 1'b0;
+  assign cfg.rebuild_rate = '0;
+
+  assign scrub_req.rd_valid = 1'b0;
+  assign scrub_req.rd_addr = '0;
+  assign scrub_req.wr_valid = 1'b0;
+  assign scrub_req.wr_addr = '0;
+  assign scrub_req.wr_share = '0;
+  assign scrub_req.wr_writeback = 1'b1;
+  assign scrub_req.wr_stamp = '0;
+  assign rebuild_req.rd_valid = 1'b0;
+  assign rebuild_req.rd_addr = '0;
+  assign rebuild_req.wr_valid = 1'b0;
+  assign rebuild_req.wr_addr = '0;
+  assign rebuild_req.wr_share = '0;
+  assign rebuild_req.wr_writeback = 1'b1;
+  assign rebuild_req.wr_stamp = '0;
+
+  assign cmd.tx_word = '0;
+
+  // Until the register file exists, every APB access completes at once with PSLVERR.
+  logic apb_ready_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      apb_ready_q <= 1'b0;
+    end else begin
+      apb_ready_q <= apb_psel_i & ~apb_penable_i;
+    end
+  end
+
+  assign apb_prdata_o = '0;
+  assign apb_pready_o = apb_ready_q;
+  assign apb_pslverr_o = apb_ready_q;
+
+  assign s_axis_tready_o = 1'b0;
+  assign m_axis_tdata_o = '0;
+  assign m_axis_tkeep_o = '0;
+  assign m_axis_tlast_o = 1'b0;
+  assign m_axis_tid_o = '0;
+  assign m_axis_tvalid_o = 1'b0;
+  assign irq_agreed_o = '0;
+  assign irq_o = 1'b0;
+
+  // Inputs of unbuilt units and AXI attributes that are accepted and ignored.
+  logic unused_inputs;
+  assign unused_inputs = ^{s_axi_awlock_i, s_axi_awcache_i, s_axi_awprot_i, s_axi_arlock_i,
+                           s_axi_arcache_i, s_axi_arprot_i, apb_paddr_i, apb_pwrite_i,
+                           apb_pwdata_i, apb_pstrb_i, apb_pprot_i, s_axis_tdata_i,
+                           s_axis_tkeep_i, s_axis_tlast_i, s_axis_tvalid_i, m_axis_tready_i,
+                           irq_req_i};
+
+endmodule
