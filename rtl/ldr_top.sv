@@ -331,6 +331,14 @@ module ldr_top
   assign irq_agreed_o = '0;
   assign irq_o = 1'b0;
 
+  // Fault capture and the command phase would consume these.
+  logic unused_status;
+  assign unused_status = ^{res.erase, res.bad_chan, res.syndrome, link_stat0.aligned,
+                           link_stat0.crc_error, link_stat0.missing, link_stat1.aligned,
+                           link_stat1.crc_error, link_stat1.missing, link_stat2.aligned,
+                           link_stat2.crc_error, link_stat2.missing, cmd.rx_valid, cmd.rx_kind,
+                           cmd.rx_slot, cmd.rx_word, cmd.rx_ok};
+
   // Inputs of unbuilt units and AXI attributes that are accepted and ignored.
   logic unused_inputs;
   assign unused_inputs = ^{s_axi_awlock_i, s_axi_awcache_i, s_axi_awprot_i, s_axi_arlock_i,

@@ -1,9 +1,8 @@
-yosys -import
-read_slang -f rtl/ldr.f --top ldr_top
-hierarchy -check -top ldr_top
-proc
-flatten
-opt_clean
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
-check -assert -noinit
-stat -top ldr_top
+yosys read_slang -f rtl/ldr.f --top ldr_top
+yosys hierarchy -check -top ldr_top
+yosys proc
+yosys flatten
+yosys opt_clean
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+yosys check -assert -noinit
+yosys tee -o build/elab/stat.txt stat -top ldr_top
