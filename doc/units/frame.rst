@@ -1,0 +1,300 @@
+Frame clock (ldr_frame)
+=======================
+
+The frame clock counts the cycles of the local frame, chooses the slack at its end and
+broadcasts the time base (``tbase``) to every other unit. In the locked state it follows
+the median of the three remote frame edges with stretch adjustment, in the way of the
+fault-tolerant clock of *A Fault-Tolerant Shared Memory System Architecture for a
+Byzantine Resilient Computer* (B. P. Butler, MIT, 1989), sections 4.2.1 and 5.2. Initial
+synchronization and late join are our own and replace the start-up of section 4.2.2.
+
+The unit is split into five files:
+
+* ``ldr_frame`` holds the frame counter, the mode, the join logic and the time-base
+  registers;
+* ``ldr_frame_rx`` (one per link) turns marker and beacon arrivals into a locked
+  measurement, a coarse offset, an edge record and the sender state;
+* ``ldr_frame_slack`` is the median and dead-band rule;
+* ``ldr_frame_coarse`` computes the midpoint and the settle test of a coarse round;
+* ``ldr_frame_pkg`` holds the state codes and constants.
+
+Frame counter and time base
+---------------------------
+
+A frame has ``FrameCycles - 1`` active slots followed by 0, 1 or 2 slack cycles. The
+position counter ``pos_q`` runs from 0 to ``FrameCycles - 2 + slack``. Every output
+of ``tbase`` is a register, computed from the next state, and all of them hold their
+inactive values in reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - value
+   * - ``active``
+     - running and position at most ``FrameCycles - 2``
+   * - ``slot``
+     - position on active cycles, held through slack
+   * - ``frame``
+     - frame number, incremented at each frame edge
+   * - ``frame_edge``
+     - active cycle of slot 0
+   * - ``running``
+     - locked mode, markers are sent and the schedule is in force
+   * - ``started``
+     - cluster released, see `Cluster release`_
+   * - ``tx_ctrl``
+     - marker in slot 0 and slack in slack cycles while running; beacon or idle while not
+       running; none in the other active cycles
+   * - ``tx_state``
+     - sender state code (table below)
+   * - ``tx_subframe``
+     - sub-frame index ``pos / 256`` in coarse mode, 0 otherwise
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - state
+     - sends
+   * - 0
+     - listen
+     - idle flits
+   * - 1
+     - announce
+     - a beacon at once, then every 256 cycles
+   * - 2
+     - coarse
+     - a beacon at every sub-frame boundary, with sub-frame index and frame number
+   * - 3
+     - locked
+     - a marker at slot 0
+   * - 4
+     - locked, cluster started
+     - a marker at slot 0
+
+Locked rule
+-----------
+
+Each link measures the arrival of a remote edge (a marker, or a beacon with sub-frame
+index 0, from a sender in state 2 to 4) against the local edge:
+``m = phase - cfg.link_comp[l]``. The phase is the position in the first half of the
+frame and the distance to the next edge (negative) in the second half, so an early
+marker is measured against the edge it belongs to. With ``link_comp`` equal to the link
+delay, a remote edge ``t`` cycles after the local one reads as ``m = ceil(t)``.
+
+An arrival counts only when ``m`` is within ±8 codes and its frame number is the local
+one (one more for an arrival before the local edge). The window covers the 3-cycle skew
+budget with margin, and because the phase is a full-width signed number a faulty marker
+far away is simply outside it and never wraps in. A link without a counted arrival
+reads 0.
+
+At position 96, past the last arrival any compensation up to 63 can accept, the slack of
+the current frame is chosen from the median of the three codes: 2 for a median of +2 or
+more, 0 for -1 or less, 1 otherwise. ``ldr_frame_slack`` does this as two majority votes,
+since the median of three is at least a value exactly when two of the codes are. The
+number of counted links is the channel's support.
+
+Initial synchronization
+-----------------------
+
+A fault-free channel goes through listen, announce, coarse and locked.
+
+* **Listen.** After reset a channel sends idle flits for one frame (``FrameCycles``
+  cycles). It announces when the time is up, or earlier when two fresh remotes show a
+  state from 1 to 4. A remote state is fresh for ``FrameCycles + 256`` cycles after its
+  last beacon or marker, and only while the link is aligned.
+* **Announce.** The channel sends announce beacons. When two fresh remotes show a state
+  from 1 to 4, it starts its own frame at frame 0, position 0. Its own announcement is
+  the third of the threshold.
+* **Coarse.** Beacons carry the frame number and sub-frame index, so each beacon gives
+  the remote edge as an absolute offset (frames and cycles) from the local one. At the
+  middle of each sub-frame the channel takes the four values own (0) and the three latest
+  remote offsets, a missing one counting as own, and moves its frame by the midpoint of
+  the two middle values, rounded down. Stored offsets move with the jump, so the next
+  round is not short of values. An offset not refreshed for a whole round is dropped.
+* **Leaving coarse mode.** A round settles when both middle values are within ±2 cycles
+  and two remote offsets are themselves within ±2 cycles. After 16 rounds the channel
+  stops anyway. It locks at its next frame edge.
+
+The locked rule then holds the edges together.
+
+Late join
+---------
+
+Each link keeps a record of the last remote edge it saw (local time of the edge, frame
+number, sender state). When a new record agrees with another link's record that is less
+than a frame old (same frame number, edges within 3 cycles), the channel takes the
+frame number and the position of the new record's edge. It then locks at its next frame
+edge if both remotes were running, or continues in coarse mode if not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - own mode
+     - follows a pair of
+   * - listen, announce
+     - remotes in state 2 to 4
+   * - coarse
+     - running remotes (3 or 4)
+   * - locked, with support below 2 at the last decision
+     - running remotes whose edge is outside its own window or on another frame number
+
+A locked channel whose support stays below 2 for 4 frames drops its frame and listens
+again.
+
+Why the start works
+-------------------
+
+The circle case (a two-faced channel D shows A, B and C edges a third of a frame apart
+and then shows each its own edge) fails because each fault-free channel takes an edge
+from D alone, and because the offsets are seen on a circle. We remove both causes.
+
+* D alone can neither make a fault-free channel announce (two announced remotes are
+  needed) nor make it start (two announced remotes plus its own announcement). So the
+  first fault-free channel X to start, at time ``t0``, has heard at least one other
+  fault-free channel Y announce.
+* Announcements persist. Every other fault-free channel Z hears X and Y within one link
+  delay L, announces, and sends its beacon at once. Every fault-free channel therefore
+  starts by ``t0 + 2L`` plus a few cycles, at frame 0. The start spread is about 45
+  cycles with the default compensation, far below half a frame.
+* In coarse mode the values are absolute, so they lie on a line. With four values and at
+  most one faulty, the two middle values lie between the lowest and the highest
+  fault-free value, so the fault-free channels stay in their hull and its width roughly
+  halves each round (approximate agreement). A silent channel counts as the own value,
+  which is one possible faulty behaviour, so the argument also holds with one silent
+  channel.
+* The exit test needs two remote edges within ±2 cycles, so at least one of them is a
+  fault-free channel and the own value counted for a missing channel never ends coarse
+  mode. D can still end it for a channel that agrees with one fault-free neighbour while
+  the third is further away. That third channel then sees two agreeing values and follows
+  them in its next rounds. D cannot hold coarse mode open once the fault-free channels
+  are within 2 cycles of each other.
+* Fault-free channels start at frame 0 within a small part of a frame, and the coarse
+  rounds move frame number and position together, so they end with the same frame
+  number.
+
+With resets released at different times, a channel that comes out of reset after a group
+has formed finds two agreeing running channels and joins. If D has helped one fault-free
+channel to start while the others were still in reset, that channel has support below 2,
+and it either follows the later pair or drops its frame after 4 frames and starts again
+with them.
+
+After the last reset release the budget is one listen frame, the start (within a beacon
+period and 2L), about six coarse rounds from a 45-cycle spread and one frame edge to
+lock. A coarse round is half a frame at 512 cycles a frame and a sixteenth of one at
+4,096, so the short frame is the harder case. The measured times are given under
+`Verification`_.
+
+Cluster release
+---------------
+
+The agreed start through the health words is not built yet. Until it is, a channel that
+synchronized in the power-up start (fresh start, or a join of a pair that had not
+released its cluster) releases its cluster at the first frame edge that satisfies all of:
+
+* the channel is locked;
+* ``init_busy_i`` is low;
+* the frame number is a multiple of 4;
+* two fresh remotes are running.
+
+A channel that joins a pair in state 4, or that sees two remotes in state 4 before it
+has released its own cluster, keeps its cluster stopped and waits for a restart command.
+The last two rules keep one locked channel from releasing early on its own, but a faulty
+channel can still make fault-free channels differ by one release slot, in which case the
+later one stays stopped.
+
+The future start watchdog must not count from each channel's own reset, because with
+one channel dead at power-up it can then release clusters on different frames. Its count
+starts in every channel at the frame edge after the agreed health words first show a
+majority locked, and it clears when they stop showing one.
+
+Constants
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - value
+   * - measurement window
+     - ±8 codes
+   * - slack decision
+     - position 96
+   * - listen time
+     - ``FrameCycles`` cycles
+   * - state freshness
+     - ``FrameCycles + 256`` cycles
+   * - coarse evaluation
+     - position 128 of each sub-frame
+   * - coarse exit band
+     - ±2 cycles
+   * - coarse rounds, at most
+     - 16
+   * - join agreement
+     - 3 cycles
+   * - frames without support before listening again
+     - 4
+
+Verification
+------------
+
+The testbench (``dv/frame``) runs four frame clocks on separate oscillators with
+``timeprecision 1fs``. A link model delivers each marker or beacon at the first receiving
+clock edge at or after the sending edge plus ``LinkCompReset`` cycles, and one cycle later
+with probability 1/2 when the sending edge falls within a tenth of a cycle of a receiving
+edge. Per-direction extra delays model a channel whose markers arrive early at one
+neighbour and late at another. The faulty channel is either silent (links not aligned),
+two-faced (random codes in and around the window, or the spreading attack that shows the
+earliest fault-free channel -8 and the latest +8), or the circle case. Every run checks
+spread, frame sequence and cluster release frames against the targets, and the bound
+checker ``ldr_frame_chk`` checks the time base and recomputes the median rule every frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run (``make test-frame``)
+     - frame
+     - result
+   * - random phases, ppm and reset releases: fault-free (4 seeds), one silent (2),
+       one two-faced (2), spreading attack, circle case, skewed channel
+     - 512
+     - synchronized at most 3.9 frames after the last release, spread at most 1.7 cycles
+   * - late join, fault-free and with one two-faced channel
+     - 512
+     - synchronized at most 5.4 frames after the last release, rejoined 1.5 frames after
+       its reset release with its cluster kept stopped
+   * - circle case and two-faced, random
+     - 4,096
+     - synchronized within 2.0 frames, spread at most 1.8 cycles
+   * - ±100 ppm, all 16 sign combinations, fault-free and with the spreading attack
+     - 4,096
+     - spread at most 2.56 and 2.58 cycles
+   * - skew model of the proof, 200,000 frames of random drift, synchronizer and faulty codes
+     - model
+     - largest spread 3.000 cycles, ``skew_bound`` never fired
+   * - 16 further seeds of each 512-cycle scenario (run by hand, not in the target)
+     - 512
+     - all passed, synchronization at most 5.9 frames, spread at most 1.9 cycles
+
+The skew proof (``make formal-frame``) is a frame-level model of three fault-free clocks
+around the ``ldr_frame_slack`` of the RTL. Edges are kept in sixteenths of a cycle
+relative to one channel. Each frame every channel drifts by any amount up to 7/16 of a
+cycle (more than the 0.41 cycles of 100 ppm in a 4,096-cycle frame, and far more than in a
+reduced frame), the measurement is ``ceil(t)`` with one cycle more allowed within an eighth
+of a cycle before a clock edge, and the faulty code at each receiver is free. From a start
+within ±1 cycle of each other, abc pdr proves that the edges stay within 3 cycles, with no
+depth bound. The same property is the concurrent assertion ``skew_bound`` in the model, which the
+test target also runs in Verilator. The proof fails, as it should, with a bound of 2
+cycles or a drift of 12/16, and the random run reaches the bound of 3 cycles exactly, so
+the model leaves no margin (the 4,096-cycle sweeps, with real rates, stay under 2.6).
+
+Not covered:
+
+* The proof takes one step per frame, so the frame length enters only through the drift.
+  It does not include the cycle counting of the phase detector, which the testbench and
+  the checker cover.
+* The start argument above is not proved formally. It is checked by the scenarios listed.
+* A faulty channel combined with a fault-free channel held in reset is outside the single
+  fault hypothesis. A group that formed then may drop its frame and start again, within
+  the time budget after the last reset release.

@@ -1,0 +1,582 @@
+// Four frame clocks on separate oscillators, joined by a link model with a synchronizer.
+module ldr_frame_tb;
+  import ldr_pkg::*;
+  import ldr_frame_pkg::*;
+
+  timeunit 1fs; timeprecision 1fs;
+
+  parameter int unsigned FrameCycles = 512;
+
+  // SETTINGS
+  localparam int NumCh = NumChannels;
+  localparam longint NominalFs = 2083333;  // 480 MHz
+  localparam int LinkDelay = LinkCompReset;
+  localparam real SpreadLimit = 3.0;
+  localparam int SyncLimitFrames = 8;
+  localparam int WatchdogFrames = 64;
+  localparam int InitBusyCycles = 300;
+
+  typedef enum int {
+    FaultNone,
+    FaultSilent,
+    FaultTwoFaced,
+    FaultSkewed
+  } fault_e;
+
+  typedef enum int {
+    AttackRandom,
+    AttackSpread,
+    AttackCircle
+  } attack_e;
+
+  typedef struct {
+    longint               cycle;
+    ctrl_kind_e           kind;
+    logic [FrameNumW-1:0] frame;
+    logic [3:0]           state;
+    logic [SubframeW-1:0] subframe;
+  } event_t;
+
+  string                                 scenario;
+  int                                    seed;
+  int                                    run_frames;
+  fault_e                                fault_mode;
+  attack_e                               attack;
+  int                                    fault_ch;
+  int                                    join_ch;
+  longint                                period_fs      [NumCh];
+  longint                                phase_fs       [NumCh];
+  longint                                release_fs     [NumCh];
+  int                                    ppm            [NumCh];
+  int                                    extra          [NumCh] [   NumCh];
+  bit                                    configured;
+  bit                                    trace;
+  int                                    trace_ch;
+
+  // CHANNEL SIGNALS
+  logic       [NumCh-1:0]                clk;
+  logic       [NumCh-1:0]                rst_n;
+  logic       [NumCh-1:0]                hold_reset;
+  logic       [NumCh-1:0]                init_busy;
+  logic       [NumCh-1:0]                running;
+  logic       [NumCh-1:0]                started;
+  logic       [NumCh-1:0]                frame_edge;
+  logic       [NumCh-1:0]                active;
+  logic       [NumCh-1:0][FrameNumW-1:0] frame_num;
+  ctrl_kind_e                            tx_ctrl        [NumCh];
+  logic       [NumCh-1:0][          3:0] tx_state;
+  logic       [NumCh-1:0][SubframeW-1:0] tx_subframe;
+
+  event_t                                queue          [NumCh] [NumLinks] [$];
+
+  // MEASUREMENT STATE
+  bit         [NumCh-1:0]                good;
+  longint                                edge_time      [NumCh] [int];
+  longint                                last_edge_time [NumCh];
+  int                                    last_frame     [NumCh];
+  bit         [NumCh-1:0]                seen_edge;
+  bit                                    synced;
+  real                                   sync_frames;
+  real                                   max_spread;
+  int                                    checked_frames;
+  longint                                last_release;
+  int                                    next_frame;
+  int                                    start_frame    [NumCh];
+  bit                                    joining;
+  longint                                join_release;
+  real                                   join_frames;
+  bit                                    join_done;
+
+  // CONFIGURATION
+  function automatic longint period_of(int ppm_value);
+    return NominalFs + (NominalFs * ppm_value) / 1000000;
+  endfunction
+
+  function automatic longint frame_fs();
+    return longint'(FrameCycles) * NominalFs;
+  endfunction
+
+  initial begin
+    int signs;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "clean";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("frames=%d", run_frames)) run_frames = 24;
+    void'($urandom(seed));
+    trace = $test$plusargs("trace");
+    if (!$value$plusargs("tracech=%d", trace_ch)) trace_ch = 0;
+    fault_mode = FaultNone;
+    attack = AttackRandom;
+    fault_ch = NumCh - 1;
+    join_ch = -1;
+    foreach (extra[s, d]) extra[s][d] = 0;
+    for (int k = 0; k < NumCh; k++) begin
+      ppm[k] = $urandom_range(200) - 100;
+      phase_fs[k] = longint'($urandom_range(1000000)) * NominalFs / 1000000 + 1;
+      release_fs[k] = longint'($urandom_range(2 * FrameCycles)) * NominalFs + phase_fs[k];
+    end
+
+    case (scenario)
+      "clean": ;
+      "silent": fault_mode = FaultSilent;
+      "twofaced": begin
+        fault_mode = FaultTwoFaced;
+        attack = AttackRandom;
+      end
+      "spread": begin
+        fault_mode = FaultTwoFaced;
+        attack = AttackSpread;
+      end
+      "circle": begin
+        // the faulty channel beacons before the others leave reset
+        fault_mode = FaultTwoFaced;
+        attack = AttackCircle;
+        for (int k = 0; k < NumCh; k++) begin
+          release_fs[k] = longint'($urandom_range(64)) * NominalFs + phase_fs[k];
+        end
+      end
+      "skewed": begin
+        fault_mode = FaultSkewed;
+        extra[fault_ch][0] = -2;
+        extra[fault_ch][1] = 2;
+      end
+      "latejoin": join_ch = 1;
+      "latejoin_twofaced": begin
+        fault_mode = FaultTwoFaced;
+        attack = AttackRandom;
+        join_ch = 1;
+      end
+      "sweep", "sweep_twofaced": begin
+        if (!$value$plusargs("signs=%d", signs)) signs = 0;
+        for (int k = 0; k < NumCh; k++) begin
+          ppm[k] = signs[k] ? -100 : 100;
+        end
+        if (scenario == "sweep_twofaced") begin
+          fault_mode = FaultTwoFaced;
+          attack = AttackSpread;
+        end
+      end
+      default: $fatal(1, "unknown scenario %s", scenario);
+    endcase
+
+    for (int k = 0; k < NumCh; k++) begin
+      period_fs[k] = period_of(ppm[k]);
+      good[k] = !((fault_mode != FaultNone) && (k == fault_ch));
+    end
+    last_release = 0;
+    for (int k = 0; k < NumCh; k++) begin
+      if (good[k] && release_fs[k] > last_release) last_release = release_fs[k];
+    end
+    hold_reset = '0;
+    configured = 1'b1;
+    $display("%s: F=%0d seed=%0d ppm %0d %0d %0d %0d", scenario, FrameCycles, seed, ppm[0], ppm[1],
+             ppm[2], ppm[3]);
+  end
+
+  // CLOCKS, RESETS AND DUTS
+  for (genvar k = 0; k < NumCh; k++) begin : g_ch
+    ldr_cfg_if cfg ();
+    ldr_marker_if mk[NumLinks] ();
+    ldr_time_if tbase ();
+
+    assign cfg.exclude = '0;
+    assign cfg.link_comp = {NumLinks{LinkCompReset}};
+    assign cfg.scrub_en = 1'b0;
+    assign cfg.rebuild_rate = '0;
+
+    initial begin
+      clk[k]   = 1'b0;
+      rst_n[k] = 1'b0;
+      wait (configured);
+      #(phase_fs[k]);
+      forever begin
+        clk[k] = 1'b1;
+        #(period_fs[k] / 2);
+        clk[k] = 1'b0;
+        #(period_fs[k] - period_fs[k] / 2);
+      end
+    end
+
+    always @(posedge clk[k]) begin
+      longint n;
+      n = ($time - phase_fs[k]) / period_fs[k];
+      rst_n[k] <= ($time >= release_fs[k]) && !hold_reset[k]
+               && !((fault_mode inside {FaultSilent, FaultTwoFaced}) && (k == fault_ch));
+      if (!rst_n[k]) begin
+        init_busy[k] <= 1'b1;
+      end else if (n % InitBusyCycles == 0) begin
+        init_busy[k] <= 1'b0;
+      end
+    end
+
+    ldr_frame #(
+        .FrameCycles(FrameCycles)
+    ) u_dut (
+        .clk_i       (clk[k]),
+        .rst_ni      (rst_n[k]),
+        .channel_id_i(ChanW'(k)),
+        .init_busy_i (init_busy[k]),
+        .cfg         (cfg),
+        .marker0     (mk[0]),
+        .marker1     (mk[1]),
+        .marker2     (mk[2]),
+        .tbase       (tbase)
+    );
+
+    assign running[k] = tbase.running;
+    assign started[k] = tbase.started;
+    assign frame_edge[k] = tbase.frame_edge;
+    assign active[k] = tbase.active;
+    assign frame_num[k] = tbase.frame;
+    assign tx_ctrl[k] = tbase.tx_ctrl;
+    assign tx_state[k] = tbase.tx_state;
+    assign tx_subframe[k] = tbase.tx_subframe;
+
+    // LINK MODEL, SENDING SIDE
+    // Signals are read at the clock edge, so they belong to the cycle that just ended.
+    always @(posedge clk[k]) begin
+      if (rst_n[k] && (tx_ctrl[k] inside {CtrlMarker, CtrlBeacon})
+          && !((fault_mode inside {FaultSilent, FaultTwoFaced}) && (k == fault_ch))) begin
+        for (int d = 0; d < NumCh; d++) begin
+          if (d != k) begin
+            send(k, d, $time - period_fs[k], tx_ctrl[k], frame_num[k], tx_state[k], tx_subframe[k]);
+          end
+        end
+      end
+    end
+
+    // LINK MODEL, RECEIVING SIDE
+    for (genvar l = 0; l < NumLinks; l++) begin : g_link
+      localparam int Source = (k + 1 + l) % NumCh;
+
+      initial begin
+        mk[l].arrive = 1'b0;
+        mk[l].kind = CtrlBeacon;
+        mk[l].frame = '0;
+        mk[l].state = '0;
+        mk[l].subframe = '0;
+        mk[l].aligned = 1'b1;
+      end
+
+      always @(posedge clk[k]) begin
+        longint n;
+        n = ($time - phase_fs[k]) / period_fs[k];
+        mk[l].aligned <= !((fault_mode == FaultSilent) && (Source == fault_ch));
+        mk[l].arrive  <= 1'b0;
+        while ((queue[k][l].size() > 0) && (queue[k][l][0].cycle < n)) begin
+          void'(queue[k][l].pop_front());
+        end
+        if ((queue[k][l].size() > 0) && (queue[k][l][0].cycle == n)) begin
+          if (trace && (k == trace_ch)) begin
+            $display(
+                "  ch%0d link %0d arrive kind %0d state %0d frame %0d sub %0d pos %0d mode %0d", k,
+                l, queue[k][l][0].kind, queue[k][l][0].state, queue[k][l][0].frame,
+                queue[k][l][0].subframe, u_dut.pos_q, u_dut.mode_q);
+          end
+          mk[l].arrive <= 1'b1;
+          mk[l].kind <= queue[k][l][0].kind;
+          mk[l].frame <= queue[k][l][0].frame;
+          mk[l].state <= queue[k][l][0].state;
+          mk[l].subframe <= queue[k][l][0].subframe;
+          void'(queue[k][l].pop_front());
+        end
+      end
+    end
+
+    // TWO-FACED CHANNEL, AS SEEN BY THIS ONE
+    always @(posedge clk[k]) begin
+      longint n;
+      int     offset;
+      n = ($time - phase_fs[k]) / period_fs[k];
+      if ((fault_mode == FaultTwoFaced) && (k != fault_ch) && rst_n[k]) begin
+        if ((tx_ctrl[k] == CtrlMarker)
+            || ((tx_ctrl[k] == CtrlBeacon) && (tx_state[k] == StateCoarse)
+                && (tx_subframe[k] == '0))) begin
+          offset = fake_offset(k);
+          inject(k, n - 1 + LinkDelay + offset,
+                 (tx_ctrl[k] == CtrlMarker) ? CtrlMarker : CtrlBeacon, frame_num[k],
+                 (tx_ctrl[k] == CtrlMarker) ? StateLocked : StateCoarse, '0);
+        end else if ((tx_state[k] inside {StateListen, StateAnnounce}) && (n % BeaconPeriod == 7)) begin
+          fake_beacon(k, n);
+        end
+      end
+    end
+
+    // STATE TRACE
+    logic [3:0] traced_state;
+
+    always @(posedge clk[k]) begin
+      if (trace && (tx_state[k] != traced_state)) begin
+        $display("%0.1f frames: channel %0d state %0d -> %0d, frame %0d",
+                 real'($time) / real'(frame_fs()), k, traced_state, tx_state[k], frame_num[k]);
+      end
+      traced_state <= tx_state[k];
+      if (trace && u_dut.round_apply && !u_dut.lock_pending_q) begin
+        $display(
+            "%0.1f frames: channel %0d round %0d jump %0d settled %0d offsets %0d %0d %0d valid %b",
+            real'($time) / real'(frame_fs()), k, u_dut.rounds_q, $signed(u_dut.jump_q),
+            u_dut.settled_q, $signed(u_dut.offset[0]), $signed(u_dut.offset[1]),
+            $signed(u_dut.offset[2]), u_dut.offset_valid);
+      end
+      if (trace && (u_dut.mode_q == ModeLocked) && (u_dut.pos_q == DecidePos)) begin
+        $display("%0.1f frames: channel %0d decide meas %b %b %b valid %b slack %0d",
+                 real'($time) / real'(frame_fs()), k, u_dut.meas[0], u_dut.meas[1], u_dut.meas[2],
+                 u_dut.meas_valid, u_dut.slack_choice);
+      end
+      if (trace && u_dut.join_apply) begin
+        $display("%0.1f frames: channel %0d joins, lonely %0d mode %0d pos %0d meas_valid %b",
+                 real'($time) / real'(frame_fs()), k, u_dut.lonely_q, u_dut.mode_q, u_dut.pos_q,
+                 u_dut.meas_valid);
+      end
+    end
+
+    // EDGE RECORD
+    always @(posedge clk[k]) begin
+      if (rst_n[k] && frame_edge[k]) begin
+        record_edge(k, int'(frame_num[k]), $time - period_fs[k]);
+      end
+    end
+
+    always @(posedge clk[k]) begin
+      if (rst_n[k] && started[k] && (start_frame[k] < 0)) begin
+        start_frame[k] = int'(frame_num[k]);
+      end
+      if (!rst_n[k]) begin
+        start_frame[k] = -1;
+      end
+    end
+  end
+
+  // LINK DELIVERY
+  // The remote edge is sampled at the first local clock edge at or after it, so the code seen is
+  // ceil(t). Close to a local edge the synchronizer may take one cycle more.
+  task automatic send(int src, int dst, longint edge_fs, ctrl_kind_e kind,
+                      logic [FrameNumW-1:0] frame, logic [3:0] state,
+                      logic [SubframeW-1:0] subframe);
+    longint first;
+    longint margin;
+    event_t item;
+    int     link;
+    if (edge_fs <= phase_fs[dst]) begin
+      first = 0;
+    end else begin
+      first = (edge_fs - phase_fs[dst] + period_fs[dst] - 1) / period_fs[dst];
+    end
+    margin = phase_fs[dst] + first * period_fs[dst] - edge_fs;
+    if ((margin < period_fs[dst] / 10) && ($urandom_range(1) == 1)) first++;
+    item.cycle = first + LinkDelay + extra[src][dst];
+    item.kind = kind;
+    item.frame = frame;
+    item.state = state;
+    item.subframe = subframe;
+    link = (src - dst - 1 + NumCh) % NumCh;
+    queue[dst][link].push_back(item);
+  endtask
+
+  task automatic inject(int dst, longint cycle, ctrl_kind_e kind, logic [FrameNumW-1:0] frame,
+                        logic [3:0] state, logic [SubframeW-1:0] subframe);
+    event_t item;
+    int     link;
+    link = (fault_ch - dst - 1 + NumCh) % NumCh;
+    item.cycle = cycle;
+    item.kind = kind;
+    item.frame = frame;
+    item.state = state;
+    item.subframe = subframe;
+    if ((queue[dst][link].size() == 0) || (queue[dst][link][$].cycle < cycle)) begin
+      queue[dst][link].push_back(item);
+    end
+  endtask
+
+  // Offset of the faulty edge shown to one receiver, in codes after compensation.
+  function automatic int fake_offset(int dst);
+    longint earliest;
+    longint latest;
+    case (attack)
+      AttackCircle: return 0;
+      AttackSpread: begin
+        earliest = last_edge_time[dst];
+        latest   = last_edge_time[dst];
+        for (int k = 0; k < NumCh; k++) begin
+          if (good[k] && seen_edge[k]) begin
+            if (last_edge_time[k] < earliest) earliest = last_edge_time[k];
+            if (last_edge_time[k] > latest) latest = last_edge_time[k];
+          end
+        end
+        if (last_edge_time[dst] == earliest) return -int'(MeasWindow);
+        if (last_edge_time[dst] == latest) return int'(MeasWindow);
+        return $urandom_range(2 * MeasWindow) - int'(MeasWindow);
+      end
+      default: return $urandom_range(2 * MeasWindow + 4) - int'(MeasWindow) - 2;
+    endcase
+  endfunction
+
+  // Before a receiver has a frame, the faulty channel shows it an edge of its own choosing. In
+  // the circle case the three receivers are shown edges a third of a frame apart.
+  task automatic fake_beacon(int dst, longint n);
+    longint       shown;
+    logic   [3:0] state;
+    int           order;
+    order = (dst - fault_ch - 1 + NumCh) % NumCh;
+    if (attack == AttackCircle) begin
+      shown = n - longint'(order) * (FrameCycles / 3);
+      state = StateCoarse;
+    end else begin
+      shown = n - $urandom_range(FrameCycles - 1);
+      state = 4'($urandom_range(StateStarted));
+    end
+    shown = ((shown % FrameCycles) + FrameCycles) % FrameCycles;
+    inject(dst, n + LinkDelay, CtrlBeacon, FrameNumW'($urandom_range(3)), state,
+           SubframeW'(shown / BeaconPeriod));
+  endtask
+
+  // SPREAD AND SYNCHRONIZATION
+  function automatic real spread_of(int frame, output bit complete);
+    longint lo;
+    longint hi;
+    complete = 1'b1;
+    lo = 0;
+    hi = 0;
+    for (int k = 0; k < NumCh; k++) begin
+      if (good[k] && !(joining && (k == join_ch))) begin
+        if (!edge_time[k].exists(frame)) begin
+          complete = 1'b0;
+        end else begin
+          if ((lo == 0) || (edge_time[k][frame] < lo)) lo = edge_time[k][frame];
+          if (edge_time[k][frame] > hi) hi = edge_time[k][frame];
+        end
+      end
+    end
+    return real'(hi - lo) / real'(NominalFs);
+  endfunction
+
+  function automatic bit all_running();
+    for (int k = 0; k < NumCh; k++) begin
+      if (good[k] && !(joining && (k == join_ch)) && !running[k]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic record_edge(int ch, int frame, longint edge_fs);
+    real spread;
+    bit  complete;
+    edge_time[ch][frame] = edge_fs;
+    last_edge_time[ch] = edge_fs;
+    seen_edge[ch] = 1'b1;
+    if (synced && good[ch] && !(joining && (ch == join_ch)) && (last_frame[ch] >= 0)
+        && (frame != ((last_frame[ch] + 1) % 65536))) begin
+      $fatal(1, "%s: channel %0d went from frame %0d to %0d", scenario, ch, last_frame[ch], frame);
+    end
+    last_frame[ch] = frame;
+    if (!good[ch]) return;
+
+    if (joining && (ch == join_ch)) begin
+      spread = spread_of(frame, complete);
+      if (complete && running[ch] && ($time > join_release)) begin
+        if ((edge_fs - edge_time[(ch + 1) % NumCh][frame] <= longint'(SpreadLimit * NominalFs))
+            && (edge_time[(ch + 1) % NumCh][frame] - edge_fs
+                <= longint'(SpreadLimit * NominalFs))) begin
+          joining = 1'b0;
+          join_done = 1'b1;
+          join_frames = real'(edge_fs - join_release) / real'(frame_fs());
+          $display("%s: channel %0d rejoined at frame %0d, %0.2f frames after its reset release",
+                   scenario, ch, frame, join_frames);
+          if (join_frames > real'(SyncLimitFrames)) begin
+            $fatal(1, "%s: late join took %0.2f frames", scenario, join_frames);
+          end
+        end
+      end
+      return;
+    end
+
+    spread = spread_of(frame, complete);
+    if (!complete) return;
+    if (trace) $display("frame %0d spread %0.2f running %b", frame, spread, running);
+    if (!synced) begin
+      if (all_running() && (spread <= SpreadLimit)) begin
+        synced = 1'b1;
+        next_frame = (frame + 1) % 65536;
+        sync_frames = real'(edge_fs - last_release) / real'(frame_fs());
+        $display("%s: synchronized at frame %0d, %0.2f frames after the last reset release",
+                 scenario, frame, sync_frames);
+        if (sync_frames > real'(SyncLimitFrames)) begin
+          $fatal(1, "%s: synchronization took %0.2f frames", scenario, sync_frames);
+        end
+      end
+    end else begin
+      if (frame != next_frame) begin
+        $fatal(1, "%s: frame %0d completed, expected %0d", scenario, frame, next_frame);
+      end
+      next_frame = (frame + 1) % 65536;
+      if (spread > max_spread) max_spread = spread;
+      if (spread > SpreadLimit) begin
+        $fatal(1, "%s: edge spread %0.3f cycles at frame %0d", scenario, spread, frame);
+      end
+      checked_frames++;
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    for (int k = 0; k < NumCh; k++) begin
+      last_frame[k] = -1;
+      start_frame[k] = -1;
+      last_edge_time[k] = 0;
+    end
+    seen_edge = '0;
+    synced = 1'b0;
+    max_spread = 0.0;
+    checked_frames = 0;
+    joining = 1'b0;
+    join_done = 1'b0;
+    wait (configured);
+
+    wait (synced);
+    if (join_ch >= 0) begin
+      wait (checked_frames >= 6);
+      hold_reset[join_ch] = 1'b1;
+      joining = 1'b1;
+      #(frame_fs() * 3 / 2);
+      join_release = $time;
+      hold_reset[join_ch] = 1'b0;
+      wait (join_done);
+      for (int k = 0; k < NumCh; k++) last_frame[k] = -1;
+    end
+    wait (checked_frames >= run_frames);
+
+    // cluster release
+    for (int k = 0; k < NumCh; k++) begin
+      if (good[k] && (k != join_ch) && (start_frame[k] >= 0)) begin
+        if ((start_frame[k] % 4) != 0) begin
+          $fatal(1, "%s: channel %0d released its cluster at frame %0d", scenario, k,
+                 start_frame[k]);
+        end
+        for (int j = 0; j < NumCh; j++) begin
+          if (good[j] && (j != join_ch) && (start_frame[j] >= 0)
+              && (start_frame[j] != start_frame[k])) begin
+            $fatal(1, "%s: clusters released at frames %0d and %0d", scenario, start_frame[k],
+                   start_frame[j]);
+          end
+        end
+      end
+    end
+    if ((join_ch >= 0) && started[join_ch]) begin
+      $fatal(1, "%s: late joiner released its cluster", scenario);
+    end
+    if ((join_ch < 0) && (start_frame[0] < 0) && (start_frame[1] < 0)) begin
+      $fatal(1, "%s: no cluster was released", scenario);
+    end
+
+    $display("%s: maximum spread %0.3f cycles over %0d frames", scenario, max_spread,
+             checked_frames);
+    $display("PASS %s", scenario);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    wait (configured);
+    #(frame_fs() * (WatchdogFrames + 3 * FrameCycles / 512 + run_frames));
+    $fatal(1, "%s: watchdog expired, synced=%0d checked=%0d", scenario, synced, checked_frames);
+  end
+
+endmodule

@@ -1,0 +1,60 @@
+# Frame clock: four-channel testbench and skew proof.
+FRAME_DIR := $(BUILD)/frame
+FRAME_RTL := rtl/ldr_pkg.sv rtl/ldr_time_if.sv rtl/ldr_cfg_if.sv rtl/ldr_marker_if.sv \
+             -f rtl/ldr_frame.f rtl/chk/ldr_frame_chk.sv
+FRAME_TBFLAGS := --binary --timing --assert --timescale 1ns/1fs -Wall -Wno-fatal \
+                 -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL --x-assign unique --x-initial unique \
+                 -O2 -j 0 --top-module ldr_frame_tb
+FRAME_RUN := +verilator+rand+reset+2
+
+# scenario:seed pairs run at 512 cycles a frame, then the 4,096-cycle runs
+FRAME_CASES_512 := clean:1 clean:2 clean:3 clean:4 silent:5 silent:6 twofaced:7 twofaced:8 \
+                   spread:9 circle:10 skewed:11 latejoin:12 latejoin_twofaced:13
+FRAME_CASES_4096 := circle:21 twofaced:22
+
+.PHONY: test-frame formal-frame lint-frame
+TESTS += test-frame
+FORMAL += formal-frame
+LINT += lint-frame
+
+FRAME_LINT := rtl/ldr_pkg.sv rtl/ldr_cfg_if.sv rtl/ldr_marker_if.sv rtl/ldr_time_if.sv \
+              -f rtl/ldr_frame.f rtl/chk/ldr_frame_chk.sv dv/frame/ldr_frame_lint.sv
+
+lint-frame:
+	$(VLINT) --top-module ldr_frame_lint $(FRAME_LINT)
+	$(VLINT) --top-module ldr_frame_lint -GFrameCycles=512 $(FRAME_LINT)
+	$(SLANG) -q --top ldr_frame_lint $(FRAME_LINT)
+
+# The skew proof steps all three fault-free clocks one frame at a time.
+formal-frame:
+	@mkdir -p $(FRAME_DIR)
+	$(SBY) -f -d $(FRAME_DIR)/skew_proof dv/frame/ldr_frame_skew.sby prove
+
+$(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb: \
+    $(FRAME_DIR)/f%/Vldr_frame_tb: rtl/ldr_frame.f $(wildcard rtl/ldr_frame*.sv) \
+    rtl/chk/ldr_frame_chk.sv dv/frame/ldr_frame_tb.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(FRAME_TBFLAGS) -GFrameCycles=$* -Mdir $(@D) $(FRAME_RTL) \
+	    dv/frame/ldr_frame_tb.sv > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+$(FRAME_DIR)/skew/Vldr_frame_skew_tb: rtl/ldr_frame_pkg.sv rtl/ldr_frame_slack.sv \
+    dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_tb.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-DECLFILENAME -O2 -j 0 \
+	    --top-module ldr_frame_skew_tb -Mdir $(@D) rtl/ldr_pkg.sv rtl/ldr_frame_pkg.sv \
+	    rtl/ldr_frame_slack.sv dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_tb.sv \
+	    > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+test-frame: $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb \
+    $(FRAME_DIR)/skew/Vldr_frame_skew_tb
+	@set -eo pipefail; $(FRAME_DIR)/skew/Vldr_frame_skew_tb | grep -v '^- '
+	@set -eo pipefail; for c in $(FRAME_CASES_512); do \
+	  $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} \
+	    +scenario=$${c%:*} +seed=$${c#*:} | grep -v '^- '; done
+	@set -eo pipefail; for c in $(FRAME_CASES_4096); do \
+	  $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} \
+	    +scenario=$${c%:*} +seed=$${c#*:} | grep -v '^- '; done
+	@set -eo pipefail; for s in 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15; do \
+	  for c in sweep sweep_twofaced; do \
+	    $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +scenario=$$c +signs=$$s \
+	      +seed=$$((30 + s)) +frames=12 | grep -v '^- '; done; done
