@@ -154,6 +154,9 @@ sender state (4) and sub-frame index (8).
      - every 256 cycles by a channel that is not locked, with the sub-frame index
 
 A data flit's slot is its position after the last marker. Slack flits hold no slot.
+The marker's own slot 0 is released with no share and no missing-flit report. A channel
+that is not locked sends a beacon in place of the flit of every 256th cycle, so those
+slots carry no share either.
 The PHY delivers 40-bit words with an unknown but fixed bit rotation, and the receiver
 finds the flit boundary by CRC delineation.
 

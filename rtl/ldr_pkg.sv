@@ -115,7 +115,7 @@ package ldr_pkg;
 
   // COMMITTED CONFIGURATION DEFAULTS
   localparam int unsigned LinkCompW = 6;
-  localparam logic [LinkCompW-1:0] LinkCompReset = 6'd20;
+  localparam logic [LinkCompW-1:0] LinkCompReset = 6'd17;  // marker arrival delay of an aligned sender
 
   // AXI RESPONSES
   localparam logic [1:0] RespOkay = 2'b00;

@@ -1,0 +1,360 @@
+ldr_link
+========
+
+Each channel has three ``ldr_link`` instances, one per neighbour. A link sends one
+40-bit flit per core cycle, finds the flit boundary in the words its PHY delivers,
+counts slots after each marker and writes every slot into an elastic buffer on the
+recovered receive clock. The core reads that buffer at a fixed slot distance and trusts
+an entry only when a synchronized written count shows it. Marker arrivals cross into the
+core domain for the frame clock, together with the fields the marker carries.
+
+The receive half runs on ``rx_clk_i`` with ``rx_rst_ni``. Everything else, including
+the read side of the buffer, runs on ``clk_i`` with ``rst_ni``. Signals cross between
+the two only through ``ldr_sync_bit`` and ``ldr_sync_gray``, plus two data paths that
+are held stable while a synchronized count or toggle announces them. Those two paths
+are the timing exceptions in ``syn/ldr_link_cdc.sdc``.
+
+.. list-table:: Files
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``rtl/ldr_link.sv``
+     - transmit register, crossings, marker hand-over, release, status
+   * - ``rtl/ldr_link_rx.sv``
+     - delineation, slot counting, buffer write, marker hold register
+   * - ``rtl/ldr_link_ebuf.sv``
+     - 64-entry buffer array, written on the receive clock, read asynchronously
+   * - ``rtl/ldr_link_pkg.sv``
+     - buffer geometry, delineation counts, entry and marker records
+   * - ``rtl/ldr_sync_bit.sv``, ``rtl/ldr_sync_gray.sv``
+     - synchronizer wrappers
+   * - ``rtl/chk/ldr_link_chk.sv``
+     - bound assertions
+   * - ``dv/common/ldr_phy_model.sv``
+     - PHY model for the unit and top-level testbenches
+
+Transmit
+--------
+
+``tx_data_o`` is a register. At the end of every core cycle it loads
+``make_flit(tx.payload, 0)`` when ``tbase.tx_ctrl`` is ``CtrlNone``, and otherwise a
+control flit whose payload is ``{tbase.tx_ctrl, tbase.frame, tbase.tx_state,
+tbase.tx_subframe}``. It is zero during a core reset. The payload of transmit slot ``n``
+is therefore on ``tx_data_o`` in the cycle after slot ``n``, which is slot ``A+6`` of
+the read pipeline.
+
+Receive alignment
+-----------------
+
+The PHY delivers 40-bit words that are the serial stream cut at an unknown bit offset.
+The receiver keeps the previous word and takes a 40-bit window out of the 80-bit pair
+at its current offset, so a flit is complete in the cycle its last bits arrive. The
+window's CRC is checked against both cosets in that same cycle, straight from
+``rx_data_i``, and the result is registered. We added no input register in front of
+the shift, because the read budget has no cycle for it.
+
+A window is good when it passes the data check, or passes the control check with a
+kind a sender can produce. Three control cases count as failures even with a correct
+CRC: an unknown kind, a marker or beacon fewer than ``MarkerGap`` cycles after the last
+one, and a third slack flit in a row. Counter-like payloads (the testbench's are) can
+pass the control check at a wrong offset on every flit, and these rules break such a
+lock.
+
+.. list-table:: Delineation
+   :header-rows: 1
+
+   * - state
+     - good window
+     - failed window
+   * - hunt
+     - go to presync with a count of 1
+     - slip the offset by one bit (a word with ``rx_valid_i`` low does not slip)
+   * - presync
+     - count, sync after ``PresyncFlits`` = 4 good windows in a row
+     - slip the offset, back to hunt
+   * - sync
+     - clear the failure count
+     - count, back to hunt (slipping) after ``LossFlits`` = 4 failures in a row
+
+A word with ``rx_valid_i`` low is a failure. Hunting tries one offset per cycle, so a
+link with live traffic aligns within 40 + 4 cycles of a clean lock, and then needs a
+marker before it writes any slot.
+
+Slot counting and the buffer write
+----------------------------------
+
+In sync, every flit goes through a second receive stage:
+
+* A marker sets the slot count to 0 and takes the frame number from the flit. A beacon
+  does the same with slot ``subframe * BeaconPeriod``. Either is written to the buffer
+  as the entry of that slot, marked as not data.
+* A data flit and a failed flit each take the next slot. A failed flit is written with
+  its data flag clear, and its CRC failure is counted.
+* Slack and idle flits hold no slot.
+
+Before the first marker after alignment the link is not framed and writes nothing. A
+lost marker leaves the old frame number in place, so every tag of that frame mismatches
+and the link is missing for one frame.
+
+Every framed flit that holds a slot also takes the next *position*, a free-running
+8-bit count on the receive side. The buffer address is the low six bits of the
+position. Each entry carries its tag (low eight frame bits and the 12-bit slot) and a
+data flag that is set only for a data flit with a good CRC. The position of each marker
+and beacon is the base of its frame. ``PosW`` is 8 so that a beacon slot, a multiple of
+256, adds nothing to its base.
+
+The written count published to the core is the position of the newest entry. It
+changes in the same receive edge as the entry, by at most one, and crosses through
+``ldr_sync_gray``.
+
+Refused writes
+--------------
+
+The core publishes a release pointer, the position after the newest entry it released
+(see below), through a second ``ldr_sync_gray``. The receive side refuses a write whose
+position is ``GuardLimit`` = 56 or more past the synchronized pointer, because the entry
+it would overwrite (64 positions back) may not have been released yet. A refused write
+also drops framing, so nothing is written until the next marker is accepted. A marker
+that is refused this way still reaches the frame clock, but with no base.
+
+Release
+-------
+
+xsched drives ``rd_en``, ``rd_slot`` and ``rd_frame`` in an active cycle. In that cycle
+the link picks the base of ``rd_frame`` from the two newest accepted markers, or from a
+marker that is being handed over in the same cycle. The entry position is the base plus
+``rd_slot``. ``rd_data`` and ``rd_ok`` are registered and hold through slack cycles.
+
+.. list-table:: Release outcome
+   :header-rows: 1
+
+   * - condition
+     - ``rd_ok``
+     - ``rd_data``
+     - ``stat.missing``
+   * - no base for ``rd_frame``, or the written count does not cover the position
+     - 0
+     - 0
+     - pulse
+   * - covered, tag mismatch (stale entry)
+     - 0
+     - entry data
+     - pulse
+   * - covered, tag match, data flag clear (failed CRC, marker, beacon)
+     - 0
+     - entry data
+     - none
+   * - covered, tag match, data flag set
+     - 1
+     - entry data
+     - none
+
+A position is covered when the synchronized written count is between the position and
+the position plus ``ReadWindow`` - 1 = 47. The lower bound is the rule that no entry is
+read before its write is seen. The upper bound keeps the read clear of the next write to
+the same address, since the receive side writes at most one entry per receive cycle and
+the count lags it by about three. Timing alone never qualifies a read.
+
+A written count that moves by more than ``StepLimit`` = 2 in one core cycle means that
+the receive side was reset, so both bases are dropped until the next marker.
+
+The release pointer follows the position after the newest covered release. It moves by
+one step a cycle, up or down, so that its Gray code changes one bit at a time. While no
+base is valid, or a release finds no base, it follows the written count instead, so a
+link that has not been read for a while is not refused for ever.
+
+Marker hand-over
+----------------
+
+An accepted marker or beacon loads a hold register on the receive side with its kind,
+frame, state, sub-frame, base and a base-valid flag, and flips a toggle. The toggle
+crosses through ``ldr_sync_bit``. The cycle after the core sees it change,
+``marker.arrive`` is high for one cycle and ``marker.kind``, ``frame``, ``state`` and
+``subframe`` take the held values, which stay until the next arrival. The toggle is
+ignored for the first ``PrimeCycles`` = 3 cycles after a core reset, and a toggle change
+whose hold register carries no marker kind (a receive reset) is not an arrival.
+
+We measured the marker latency ``L`` from the sender's frame-edge cycle to
+``marker.arrive`` at a receiver with an aligned frame and clocks 30 ppm apart, so that
+the phase sweeps. ``L`` is 17 cycles, and 18 at some phases. ``ldr_pkg::LinkCompReset``
+should be 17.
+
+Link status
+-----------
+
+``stat.aligned`` and ``marker.aligned`` are the synchronized sync state.
+``stat.crc_error`` pulses once per failed flit with ``rx_valid_i`` high, counted in
+sync. The failures cross as a 6-bit Gray count, and the core pulses once per cycle
+until it has caught up. A step of more than ``CrcStepLimit`` = 4 is taken as a receive
+reset and produces no pulses. ``stat.missing`` is described above.
+
+Resets
+------
+
+A receive reset clears the aligner, framing, positions, the hold register, the failure
+count and the receive side of the synchronizers. It does not touch the buffer entries.
+The written count returns to zero, which the core reads as a restart, and the link is
+missing until it has aligned and accepted a marker. A core reset clears the transmit
+register, the release side and the core side of the synchronizers. No release is
+trusted until a marker arrives after it.
+
+Timing budget
+-------------
+
+Slots are counted from the AR handshake (slot ``A``) as in the specification's read
+pipeline, for a sender and receiver with aligned frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - step
+   * - A+5
+     - payload on ``tx.payload``, loaded into ``tx_data_o`` at the end of the slot
+   * - A+18
+     - last bits of the flit on ``rx_data_i``, window and CRC check registered
+   * - A+19
+     - slot counting, buffer write and written count registered
+   * - A+20, A+21
+     - written count through the two synchronizer stages
+   * - A+27
+     - release, ``rd_data`` and ``rd_ok`` valid in A+28
+
+The recovered clock phase adds up to one cycle to the receive steps.
+
+.. list-table:: Release margin, D = 22
+   :header-rows: 1
+
+   * - receiver frame against sender
+     - earliest delay with every slot released
+     - latest delay with every slot released
+   * - 3.82 cycles ahead
+     - 21 (1 slot of margin)
+     - 64 or more
+   * - 3.82 cycles behind
+     - 13 (9 slots of margin)
+     - 59
+
+With aligned frames a sender whose flits arrive up to 5 cycles late is still released in
+full, and at 6 cycles every slot is missing.
+
+Clock-domain crossings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - crossing
+   * - written count (8 bits)
+     - receive to core
+     - ``ldr_sync_gray``
+   * - failure count (6 bits)
+     - receive to core
+     - ``ldr_sync_gray``
+   * - release pointer (8 bits)
+     - core to receive
+     - ``ldr_sync_gray``
+   * - marker toggle, sync state
+     - receive to core
+     - ``ldr_sync_bit``
+   * - buffer entries
+     - receive to core
+     - held, announced by the written count, maximum delay of one core period
+   * - marker hold register
+     - receive to core
+     - held, announced by the toggle, maximum delay of one core period
+
+PHY model
+---------
+
+``ldr_phy_model`` (testbench code, ``timeprecision 1fs``) stands for one direction of a
+SerDes lane. ``rx_clk_o`` is ``tx_clk_i`` delayed by a programmable phase. The word on
+``rx_data_o`` during cycle ``c`` of that clock carries the flit that was on
+``tx_data_i`` during cycle ``c - Latency`` (12), cut from the serial stream at the
+current rotation so that the flit's last bits share the word with the start of the next
+flit. Data change 5 ps after the recovered edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - effect
+   * - ``relock(rotation)``
+     - ``rx_valid_o`` low with random data for 6 cycles, then the new rotation (0 to 39,
+       or -1 for a random one)
+   * - ``set_phase(offset)``
+     - recovered clock delay in picoseconds; call it while dropped or relocking
+   * - ``set_drop(on)``
+     - ``rx_valid_o`` low and random data while on
+   * - ``flip_bits(mask)``
+     - XOR into the next flit to enter the line, before rotation
+   * - ``tamper_payload(mask)``
+     - XOR into the payload of the next data flit and rebuild its CRC, as a faulty sender
+   * - ``set_extra_delay(cycles)``
+     - whole cycles added to the latency, for a late or two-faced sender
+
+``last_fault_flit``, ``flips_done`` and ``tampers_done`` let a testbench find the flit a
+fault landed on. The model declares its own time unit and the RTL declares none, so a
+testbench that compiles both must set a default time scale (Verilator
+``--timescale 1ps/1fs`` or ``-Wno-TIMESCALEMOD``).
+
+Verification
+------------
+
+The testbench (``make test-link``) connects two nodes back to back through two PHY
+models. Each node has its own core clock, a frame counter of 512 cycles with slack, a
+release model at delay D and the link. Node 1 picks its slack to hold a skew target
+against node 0. Every transmitted slot is logged, and every release with ``rd_ok`` must
+return the logged payload. In a clean window every slot must be released except those
+hit by a single-bit error and the marker and beacon slots. Runs start from random
+register state (``+verilator+rand+reset+2``) with fixed seeds and assertions on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - what it checks
+   * - ``traffic``
+     - clocks at +100 and -100 ppm, random rotation at every lock. Clean traffic both
+       ways. 40 single-bit errors, each one ``crc_error`` pulse and an erasure of its own
+       slot only. 20 tampered payloads, delivered with ``rd_ok``. A 30-cycle drop, a
+       relock, receive resets at random phases and late in a frame, core resets of
+       either node, beacons, a listening sender with a relock, a sender 1 to 8 cycles
+       late, and a corrupted marker (one frame lost). Recovery within 4 frames each.
+   * - ``latency``
+     - ``L`` over 598 arrivals, spread at most one cycle, marker fields
+   * - ``margin_ahead``, ``margin_behind``
+     - skew of -3.82 and +3.82 cycles, three PHY phases, release delay swept down and up
+       from 22; D = 22 must release every slot
+   * - ``make formal-link``
+     - unbounded proof (abc pdr) on the receive half: positions step by at most one, a
+       write goes to the next position and respects the guard, the written count and
+       failure count change one Gray bit at a time, the hold register changes only with
+       the toggle, and the aligner state is legal
+
+The bound checker asserts that a release is covered by the written count, that every
+such entry was written at least 1.5 core periods earlier, that the written count and
+positions step by at most one, that writes respect the guard, that all three Gray
+registers change one bit at a time, that ``arrive`` is a single-cycle pulse and that the
+marker fields and hold register change only with an arrival.
+
+The fixed seeds in ``make test-link`` were also run with 20 further seeds per scenario,
+with the same results. We did not prove anything across the two clocks, and we ran no
+gate-level simulation and no CDC tool. The rule that a refused write drops framing, and
+the follower behaviour of the release pointer, are covered only by the recovery checks
+above.
+
+Known weaknesses
+----------------
+
+* The flit format has no scrambler. A payload stream with a regular structure can pass
+  the CRC at a wrong offset on every flit. The kind and spacing rules stop the patterns
+  we have seen, but a run of such payloads can still produce a false lock, and a
+  false marker arrival on that link while it relocks. The testbench counts those.
+* A corrupted marker costs the link a whole frame of shares.
+* Clearing the bases on a written-count jump is a second line of defence. The refused
+  writes already keep a receive reset from writing under a read, and no test fails
+  without it.

@@ -1,0 +1,133 @@
+// Behavioural SerDes link for testbenches: fixed latency, recovered clock and bit slip.
+module ldr_phy_model
+  import ldr_pkg::*;
+#(
+    parameter int unsigned Latency = 12
+) (
+    input  logic             tx_clk_i,
+    input  logic [FlitW-1:0] tx_data_i,
+    output logic             rx_clk_o,
+    output logic             rx_valid_o,
+    output logic [FlitW-1:0] rx_data_o
+);
+
+  timeunit 1ps / 1fs;
+
+  localparam int unsigned HistDepth = 64;
+  localparam int unsigned RelockCycles = 6;
+  localparam realtime HoldTime = 5.0;  // data changes this long after the recovered edge
+
+  // STATE
+  logic [FlitW-1:0] history[HistDepth];  // history[0] is the newest sample
+  realtime phase = 0.0;
+  int unsigned rotation = 0;
+  int unsigned extra_delay = 0;
+  int unsigned relock_left = 0;
+  bit dropping = 1'b0;
+  logic [FlitW-1:0] flip_mask = '0;
+  bit flip_pending = 1'b0;
+  logic [PayloadW-1:0] tamper_mask = '0;
+  bit tamper_pending = 1'b0;
+  int unsigned flips_done = 0;
+  int unsigned tampers_done = 0;
+  logic [FlitW-1:0] last_fault_flit = '0;  // flit as sent, before the last flip or tamper
+
+  initial begin
+    rx_clk_o   = 1'b0;
+    rx_valid_o = 1'b0;
+    rx_data_o  = '0;
+    foreach (history[i]) history[i] = '0;
+  end
+
+  // CONTROL TASKS
+  // A rotation of -1 draws one at random. The receiver sees a few invalid words first.
+  task automatic relock(input int rotation_request);
+    if (rotation_request < 0) begin
+      rotation = $urandom_range(FlitW - 1, 0);
+    end else begin
+      rotation = rotation_request % FlitW;
+    end
+    relock_left = RelockCycles;
+  endtask
+
+  // Offset of the recovered clock behind tx_clk_i, in picoseconds. Change it while the
+  // link is dropped or relocking, because a step can merge or split a recovered cycle.
+  task automatic set_phase(input realtime offset);
+    phase = offset;
+  endtask
+
+  task automatic set_drop(input bit on);
+    dropping = on;
+  endtask
+
+  task automatic flip_bits(input logic [FlitW-1:0] mask);
+    flip_mask = mask;
+    flip_pending = 1'b1;
+  endtask
+
+  task automatic tamper_payload(input logic [PayloadW-1:0] mask);
+    tamper_mask = tamper_mask ^ mask;
+    tamper_pending = 1'b1;
+  endtask
+
+  task automatic set_extra_delay(input int cycles);
+    extra_delay = cycles;
+  endtask
+
+  function automatic bit is_data_flit(input logic [FlitW-1:0] flit);
+    return flit == make_flit(flit[FlitW-1-:PayloadW], 1'b0);
+  endfunction
+
+  // RECOVERED CLOCK
+  always @(tx_clk_i) begin
+    rx_clk_o <= #(phase) tx_clk_i;
+  end
+
+  // SERIAL STREAM
+  // The word shown in tx cycle c carries the flit sampled in cycle c - Latency, slipped by
+  // the rotation so that its last bits share the word with the start of the next flit.
+  always @(posedge tx_clk_i) begin
+    int unsigned current;
+    int unsigned next;
+    logic [2*FlitW-1:0] pair;
+    logic [FlitW-1:0] word;
+    bit valid;
+
+    for (int i = HistDepth - 1; i > 0; i--) begin
+      history[i] = history[i-1];
+    end
+    history[0] = tx_data_i;
+
+    current = Latency - 1 + extra_delay;
+    next = current - 1;
+
+    // faults enter with the flit that starts to appear on the line
+    if (flip_pending) begin
+      last_fault_flit = history[next];
+      history[next] = history[next] ^ flip_mask;
+      flip_pending = 1'b0;
+      flips_done++;
+    end
+    if (tamper_pending && is_data_flit(history[next])) begin
+      last_fault_flit = history[next];
+      history[next] = make_flit(history[next][FlitW-1-:PayloadW] ^ tamper_mask, 1'b0);
+      tamper_pending = 1'b0;
+      tamper_mask = '0;
+      tampers_done++;
+    end
+
+    pair  = {history[current], history[next]};
+    word  = pair[2*FlitW-1-rotation-:FlitW];
+    valid = 1'b1;
+
+    if (dropping || relock_left != 0) begin
+      word  = {$urandom(), 8'($urandom())};
+      valid = 1'b0;
+      if (relock_left != 0) relock_left--;
+    end
+
+    rx_valid_o <= #(phase + HoldTime) valid;
+    rx_data_o  <= #(phase + HoldTime) word;
+  end
+
+endmodule

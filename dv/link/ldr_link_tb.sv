@@ -1,0 +1,508 @@
+// Two link nodes back to back through PHY models, with faults, resets and measurements.
+module ldr_link_tb;
+  timeunit 1ps / 1fs;
+  import ldr_pkg::*;
+  import ldr_link_tb_pkg::*;
+
+  localparam longint unsigned WatchdogCycles = 400_000;
+  localparam int unsigned RecoverFrames = 4;
+
+  // CLOCKS AND RESETS
+  realtime             period     [2];
+  realtime             clock_phase[2];
+  logic                clk        [2];
+  logic                rst_n      [2];
+  logic                rx_rst_n   [2];
+
+  logic    [FlitW-1:0] tx_data    [2];
+  logic                rx_clk     [2];
+  logic                rx_valid   [2];
+  logic    [FlitW-1:0] rx_data    [2];
+
+  string               scenario;
+
+  for (genvar i = 0; i < 2; i++) begin : g_clock
+    initial begin
+      clk[i] = 1'b0;
+      wait (period[i] > 0.0);
+      #(clock_phase[i]);
+      forever begin
+        #(period[i] / 2.0) clk[i] = 1'b1;
+        #(period[i] / 2.0) clk[i] = 1'b0;
+      end
+    end
+  end
+
+  // NODES AND PHYS
+  // Node i transmits through phy i to node 1-i.
+  ldr_link_tb_node #(
+      .Node(0),
+      .Peer(1)
+  ) u_node0 (
+      .clk_i     (clk[0]),
+      .rst_ni    (rst_n[0]),
+      .rx_clk_i  (rx_clk[0]),
+      .rx_rst_ni (rx_rst_n[0]),
+      .rx_valid_i(rx_valid[0]),
+      .rx_data_i (rx_data[0]),
+      .tx_data_o (tx_data[0])
+  );
+
+  ldr_link_tb_node #(
+      .Node(1),
+      .Peer(0)
+  ) u_node1 (
+      .clk_i     (clk[1]),
+      .rst_ni    (rst_n[1]),
+      .rx_clk_i  (rx_clk[1]),
+      .rx_rst_ni (rx_rst_n[1]),
+      .rx_valid_i(rx_valid[1]),
+      .rx_data_i (rx_data[1]),
+      .tx_data_o (tx_data[1])
+  );
+
+  ldr_phy_model u_phy0 (
+      .tx_clk_i  (clk[0]),
+      .tx_data_i (tx_data[0]),
+      .rx_clk_o  (rx_clk[1]),
+      .rx_valid_o(rx_valid[1]),
+      .rx_data_o (rx_data[1])
+  );
+
+  ldr_phy_model u_phy1 (
+      .tx_clk_i  (clk[1]),
+      .tx_data_i (tx_data[1]),
+      .rx_clk_o  (rx_clk[0]),
+      .rx_valid_o(rx_valid[0]),
+      .rx_data_o (rx_data[0])
+  );
+
+  // WATCHDOG
+  longint unsigned cycles = 0;
+
+  always @(posedge clk[0]) begin
+    cycles++;
+    if (cycles > WatchdogCycles) begin
+      $fatal(1, "watchdog: %s still running after %0d cycles", scenario, cycles);
+    end
+  end
+
+  // HELPERS
+  task automatic wait_cycles(input int unsigned node, input int unsigned count);
+    repeat (count) begin
+      if (node == 0) @(posedge clk[0]);
+      else @(posedge clk[1]);
+    end
+    #1;
+  endtask
+
+  task automatic wait_frames(input int unsigned count);
+    wait_cycles(0, count * FrameCycles);
+  endtask
+
+  // Wait until the sender is in the middle of a frame, so that the flit entering the
+  // PHY window is a data flit.
+  task automatic wait_mid_frame(input int unsigned node);
+    int unsigned slot;
+    do begin
+      wait_cycles(node, 1);
+      slot = (node == 0) ? u_node0.slot : u_node1.slot;
+    end while (slot < 40 || slot > FrameSlots - 60);
+  endtask
+
+  task automatic set_strict(input bit on);
+    strict[0] = on;
+    strict[1] = on;
+  endtask
+
+  function automatic longint unsigned flit_key(input int unsigned node,
+                                               input logic [FlitW-1:0] flit);
+    int unsigned frame_now;
+    int unsigned frame;
+    logic [PayloadW-1:0] payload;
+
+    if (flit != make_flit(flit[FlitW-1-:PayloadW], 1'b0)) begin
+      $fatal(1, "fault landed on a flit that is not a data flit: %h", flit);
+    end
+    payload = flit[FlitW-1-:PayloadW];
+    frame_now = (node == 0) ? u_node0.frame : u_node1.frame;
+    frame = (frame_now & ~32'hff) | 32'(payload[31:24]);
+    if (frame > frame_now) frame -= 256;
+    return slot_key(node, frame, 32'(payload[23:12]));
+  endfunction
+
+  task automatic flip_one(input int unsigned node);
+    logic [FlitW-1:0] mask;
+    int unsigned done_count;
+    mask = FlitW'(1) << $urandom_range(FlitW - 1, 0);
+    wait_mid_frame(node);
+    if (node == 0) begin
+      done_count = u_phy0.flips_done;
+      u_phy0.flip_bits(mask);
+      wait (u_phy0.flips_done != done_count);
+      crc_fail[flit_key(node, u_phy0.last_fault_flit)] = 1'b1;
+    end else begin
+      done_count = u_phy1.flips_done;
+      u_phy1.flip_bits(mask);
+      wait (u_phy1.flips_done != done_count);
+      crc_fail[flit_key(node, u_phy1.last_fault_flit)] = 1'b1;
+    end
+  endtask
+
+  task automatic tamper_one(input int unsigned node);
+    logic [PayloadW-1:0] mask;
+    longint unsigned key;
+    int unsigned done_count;
+    mask = $urandom() | 32'h1;
+    wait_mid_frame(node);
+    if (node == 0) begin
+      done_count = u_phy0.tampers_done;
+      u_phy0.tamper_payload(mask);
+      wait (u_phy0.tampers_done != done_count);
+      key = flit_key(node, u_phy0.last_fault_flit);
+    end else begin
+      done_count = u_phy1.tampers_done;
+      u_phy1.tamper_payload(mask);
+      wait (u_phy1.tampers_done != done_count);
+      key = flit_key(node, u_phy1.last_fault_flit);
+    end
+    sent[key] = sent[key] ^ mask;
+  endtask
+
+  task automatic relock(input int unsigned node, input realtime phase_fraction);
+    if (node == 0) begin
+      u_phy0.set_phase(phase_fraction * period[0]);
+      u_phy0.relock(-1);
+    end else begin
+      u_phy1.set_phase(phase_fraction * period[1]);
+      u_phy1.relock(-1);
+    end
+  endtask
+
+  task automatic check_counts(input string label);
+    for (int n = 0; n < 2; n++) begin
+      $display("%s: node %0d releases %0d ok %0d control %0d bad %0d crc-failed %0d %s %0d %s %0d",
+               label, n, releases[n], released_ok[n], released_control[n], released_bad[n],
+               crc_fail_seen[n], "crc pulses", crc_pulses[n], "missing", missing_pulses[n]);
+      if (strict_missing[n] != 0) begin
+        $fatal(1, "node %0d: %0d missing pulses in clean windows", n, strict_missing[n]);
+      end
+    end
+  endtask
+
+  task automatic clear_counts();
+    for (int n = 0; n < 2; n++) begin
+      releases[n] = 0;
+      released_ok[n] = 0;
+      released_bad[n] = 0;
+      released_control[n] = 0;
+      crc_fail_seen[n] = 0;
+      crc_pulses[n] = 0;
+      missing_pulses[n] = 0;
+      strict_missing[n] = 0;
+    end
+  endtask
+
+  task automatic start(input real ppm0, input real ppm1, input real phase1, input int offset1);
+    period[0] = NominalPeriod * (1.0 + ppm0 * 1.0e-6);
+    period[1] = NominalPeriod * (1.0 + ppm1 * 1.0e-6);
+    clock_phase[0] = 0.0;
+    clock_phase[1] = phase1 * NominalPeriod;
+    u_node1.start_slot = (FrameSlots + offset1) % FrameSlots;
+    u_phy0.set_phase(0.37 * NominalPeriod);
+    u_phy1.set_phase(0.61 * NominalPeriod);
+    u_phy0.relock(-1);
+    u_phy1.relock(-1);
+    wait_cycles(0, 12);
+    rst_n[0] = 1'b1;
+    rst_n[1] = 1'b1;
+    rx_rst_n[0] = 1'b1;
+    rx_rst_n[1] = 1'b1;
+  endtask
+
+  // TRAFFIC SCENARIO
+  task automatic run_traffic();
+    int unsigned flips;
+    int unsigned pulses_before[2];
+
+    start(100.0, -100.0, 0.43, 0);
+    wait_frames(RecoverFrames);
+    clear_counts();
+    set_strict(1'b1);
+    wait_frames(4);
+    check_counts("clean");
+    if (released_ok[0] == 0 || released_ok[1] == 0 || released_bad[0] + released_bad[1] != 0) begin
+      $fatal(1, "clean traffic did not release every slot");
+    end
+
+    // single-bit errors, each an erasure of its own slot only
+    pulses_before = crc_pulses;
+    flips = 0;
+    for (int k = 0; k < 40; k++) begin
+      flip_one(k % 2);
+      flips++;
+      wait_cycles(0, $urandom_range(60, 20));
+    end
+    wait_cycles(0, 80);
+    check_counts("single-bit errors");
+    if (crc_pulses[0] + crc_pulses[1] - pulses_before[0] - pulses_before[1] != flips) begin
+      $fatal(1, "%0d crc_error pulses for %0d flipped flits",
+             crc_pulses[0] + crc_pulses[1] - pulses_before[0] - pulses_before[1], flips);
+    end
+    if (crc_fail_seen[0] + crc_fail_seen[1] != flips) begin
+      $fatal(1, "%0d erased releases for %0d flipped flits", crc_fail_seen[0] + crc_fail_seen[1],
+             flips);
+    end
+
+    // tampered payloads keep a valid CRC and are delivered as sent
+    for (int k = 0; k < 20; k++) begin
+      tamper_one(k % 2);
+      wait_cycles(0, $urandom_range(40, 10));
+    end
+    wait_cycles(0, 80);
+    check_counts("tampered payloads");
+
+    // dropped words
+    set_strict(1'b0);
+    wait_mid_frame(0);
+    u_phy0.set_drop(1'b1);
+    wait_cycles(0, 30);
+    u_phy0.set_drop(1'b0);
+    wait_frames(RecoverFrames);
+    set_strict(1'b1);
+    wait_frames(2);
+    check_counts("drop");
+
+    // relock at a new rotation and phase
+    set_strict(1'b0);
+    relock(1, 0.83);
+    wait_frames(RecoverFrames);
+    set_strict(1'b1);
+    wait_frames(2);
+    check_counts("relock");
+
+    // receive resets at random phases
+    for (int k = 0; k < 4; k++) begin
+      set_strict(1'b0);
+      wait_cycles(k % 2, $urandom_range(FrameCycles, 1));
+      #($urandom_range(2000, 0) * 1.0);
+      rx_rst_n[k%2] = 1'b0;
+      wait_cycles(k % 2, $urandom_range(6, 1));
+      rx_rst_n[k%2] = 1'b1;
+      wait_frames(RecoverFrames);
+      set_strict(1'b1);
+      wait_frames(2);
+      check_counts("receive reset");
+    end
+
+    // receive resets late in a frame, so that the link is back in sync before the next
+    // marker and the old frame's last slots are still being released
+    for (int k = 0; k < 8; k++) begin
+      set_strict(1'b0);
+      do wait_cycles(0, 1); while (u_node0.slot != FrameSlots - 60 + 4 * k);
+      rx_rst_n[1] = 1'b0;
+      wait_cycles(1, 2);
+      rx_rst_n[1] = 1'b1;
+      wait_frames(RecoverFrames);
+      set_strict(1'b1);
+      wait_frames(1);
+      check_counts("late receive reset");
+    end
+
+    // core resets in mid traffic
+    for (int k = 0; k < 4; k++) begin
+      set_strict(1'b0);
+      wait_cycles(k % 2, $urandom_range(FrameCycles, 1));
+      rst_n[k%2] = 1'b0;
+      wait_cycles(k % 2, $urandom_range(8, 1));
+      rst_n[k%2] = 1'b1;
+      wait_frames(RecoverFrames);
+      set_strict(1'b1);
+      wait_frames(2);
+      check_counts("core reset");
+    end
+
+    // an unlocked sender sends beacons, and slot 256 carries one instead of data
+    u_node0.beacon_mode = 1'b1;
+    u_node1.beacon_mode = 1'b1;
+    wait_frames(3);
+    check_counts("beacons");
+    u_node0.beacon_mode = 1'b0;
+    u_node1.beacon_mode = 1'b0;
+
+    // a listening sender sends idle flits only, and the receiver relocks meanwhile
+    set_strict(1'b0);
+    u_node0.listen_mode = 1'b1;
+    wait_frames(1);
+    relock(0, 0.29);
+    wait_frames(2);
+    u_node0.listen_mode = 1'b0;
+    wait_frames(RecoverFrames);
+    set_strict(1'b1);
+    wait_frames(2);
+    check_counts("listen");
+
+    // a late sender: every release of a flit that is not yet covered must be missing
+    for (int extra = 1; extra <= 8; extra++) begin
+      set_strict(1'b0);
+      u_phy0.set_drop(1'b1);
+      u_phy0.set_extra_delay(extra);
+      wait_cycles(0, 8);
+      u_phy0.set_drop(1'b0);
+      wait_frames(RecoverFrames);
+      clear_counts();
+      wait_frames(2);
+      $display("sender %0d cycles late: node 1 releases %0d ok %0d missing %0d", extra,
+               releases[1], released_ok[1], missing_pulses[1]);
+      if (extra <= 2 && released_bad[1] != 0) begin
+        $fatal(1, "slots lost with the sender %0d cycles late", extra);
+      end
+    end
+    u_phy0.set_drop(1'b1);
+    u_phy0.set_extra_delay(0);
+    wait_cycles(0, 8);
+    u_phy0.set_drop(1'b0);
+    wait_frames(RecoverFrames);
+    set_strict(1'b1);
+    wait_frames(2);
+    check_counts("late sender");
+
+    // a single-bit error on a marker costs that link one frame
+    set_strict(1'b0);
+    // the flit entering the PHY window during slot 11 is the marker
+    do wait_cycles(0, 1); while (u_node0.slot != 11);
+    flips = u_phy0.flips_done;
+    u_phy0.flip_bits(FlitW'(1) << 20);
+    wait (u_phy0.flips_done != flips);
+    if (u_phy0.last_fault_flit[FlitW-1-:4] != CtrlMarker) begin
+      $fatal(1, "marker error landed on %h", u_phy0.last_fault_flit);
+    end
+    wait_frames(RecoverFrames);
+    set_strict(1'b1);
+    wait_frames(2);
+    check_counts("marker error");
+
+    $display("RESULT false marker arrivals while relocking: %0d",
+             u_node0.arrive_false + u_node1.arrive_false);
+    if (u_node0.arrive_bad_fields + u_node1.arrive_bad_fields != 0) begin
+      $fatal(1, "marker arrivals with wrong fields in clean windows");
+    end
+  endtask
+
+  // MARGIN SCENARIO
+  // The receiver (node 1) releases at delays other than ReleaseDelay to find the range
+  // that still delivers every slot, with its frame skewed by the given amount.
+  function automatic bit window_clean();
+    return released_bad[1] == 0 && released_ok[1] > 0;
+  endfunction
+
+  task automatic try_delay(input int delay, output bit clean);
+    release_delay[1] = delay;
+    wait_cycles(1, 40);
+    clear_counts();
+    wait_frames(2);
+    clean = window_clean();
+  endtask
+
+  task automatic run_margin(input real skew);
+    int lowest;
+    int highest;
+    int phase_low;
+    int phase_high;
+    bit clean;
+    real phases[3] = '{0.08, 0.5, 0.92};
+
+    skew_target = skew;
+    start(0.0, 0.0, skew - $floor(skew), 0);
+    wait_frames(RecoverFrames + 4);
+    lowest  = 0;
+    highest = 1000;
+
+    foreach (phases[p]) begin
+      relock(0, phases[p]);
+      release_delay[1] = ReleaseDelay;
+      wait_frames(RecoverFrames);
+
+      phase_low = ReleaseDelay + 1;
+      for (int d = ReleaseDelay; d >= 8; d--) begin
+        try_delay(d, clean);
+        if (!clean) break;
+        phase_low = d;
+      end
+      release_delay[1] = ReleaseDelay;
+      wait_frames(RecoverFrames);
+
+      phase_high = ReleaseDelay - 1;
+      for (int d = ReleaseDelay; d <= 64; d++) begin
+        try_delay(d, clean);
+        if (!clean) break;
+        phase_high = d;
+      end
+      release_delay[1] = ReleaseDelay;
+      wait_frames(RecoverFrames);
+
+      $display("skew %0.2f, PHY phase %0.2f: every slot released at delays %0d to %0d", skew,
+               phases[p], phase_low, phase_high);
+      if (phase_low > lowest) lowest = phase_low;
+      if (phase_high < highest) highest = phase_high;
+    end
+
+    if (lowest > ReleaseDelay || highest < ReleaseDelay) begin
+      $fatal(1, "skew %0.2f: release at delay %0d loses slots", skew, ReleaseDelay);
+    end
+    $display("RESULT release margin at skew %0.2f: %0d slots early, %0d slots late", skew,
+             ReleaseDelay - lowest, highest - ReleaseDelay);
+  endtask
+
+  // LATENCY SCENARIO
+  // Clocks 30 ppm apart sweep the receiver's phase while the frames stay aligned.
+  task automatic run_latency();
+    int lowest;
+    int highest;
+    int samples [$];
+
+    start(15.0, -15.0, 0.21, 0);
+    wait_frames(300);
+    samples = {u_node1.arrive_latency, u_node0.arrive_latency};
+    if (samples.size() < 400) begin
+      $fatal(1, "only %0d marker arrivals measured", samples.size());
+    end
+    lowest  = samples[0];
+    highest = samples[0];
+    foreach (samples[i]) begin
+      if (samples[i] < lowest) lowest = samples[i];
+      if (samples[i] > highest) highest = samples[i];
+    end
+    $display("RESULT marker latency L = %0d cycles, spread %0d to %0d over %0d arrivals", lowest,
+             lowest, highest, samples.size());
+    if (highest - lowest > 1) begin
+      $fatal(1, "marker latency spread %0d..%0d is wider than one cycle", lowest, highest);
+    end
+    if (u_node0.arrive_bad_fields + u_node1.arrive_bad_fields + u_node0.arrive_false +
+        u_node1.arrive_false != 0) begin
+      $fatal(1, "marker arrivals with wrong fields");
+    end
+  endtask
+
+  initial begin
+    period = '{0.0, 0.0};
+    clock_phase = '{0.0, 0.0};
+    rst_n = '{1'b0, 1'b0};
+    rx_rst_n = '{1'b0, 1'b0};
+    set_strict(1'b0);
+    clear_counts();
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "traffic";
+
+    case (scenario)
+      "traffic": run_traffic();
+      "margin_ahead": run_margin(-3.82);
+      "margin_behind": run_margin(3.82);
+      "latency": run_latency();
+      default: $fatal(1, "unknown scenario %s", scenario);
+    endcase
+
+    $display("PASS link_%s", scenario);
+    $finish;
+  end
+
+endmodule
