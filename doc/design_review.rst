@@ -1,0 +1,164 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work started, and it was
+reviewed a second time after the first fixes. Every case below was worked through the
+plan step by step and held. The plan was then fixed as shown. Tests marked "not yet
+written" are planned and will be named here when they land.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - 1
+     - A faulty channel sends a bad share to one neighbour only. Only that neighbour's
+       error counter and syndrome capture change, its cluster reads them over APB and
+       branches differently. A single link CRC error does the same through link status.
+     - critical
+     - The cluster can read or be interrupted only by agreed or lockstep-identical
+       state. Local counters and captures travel in the rotating health record, the
+       registers show the four agreed copies, and ``irq_o`` comes only from agreed
+       events.
+     - test-top: two-faced share and single CRC error cases, every APB read and
+       ``irq_o`` compared across channels (not yet written)
+   * - 2
+     - A byte store to a word starts an RMW. A full store to the same word that follows
+       is queued at once, and the older RMW merge lands after it and overwrites it in
+       every channel.
+     - critical
+     - Every written word, full or partial, waits for an RMW in flight to the same
+       word, so one word's writes enter the queue in AXI order. B leaves in AW order.
+     - model write_path; test-top: finding 2 ordering cases with the same and
+       different IDs (not yet written)
+   * - 3
+     - An INCR read of 64 beats needs more credits than the R buffer holds, so ARREADY
+       never rises and all four channels hang.
+     - major
+     - An error burst takes one credit. Its first beat runs through the pipeline and the
+       R stage generates the rest, with ARREADY low until they have left.
+     - test-top: ARLEN 63 and 255, WRAP, FIXED and 4 KiB crossings, each followed by a
+       normal read at the constant latency (not yet written)
+   * - 4
+     - The restart edge resets only the clusters. The running channels still hold read
+       beats, half-received write bursts, stream words and register settings that the
+       rejoining channel lacks, and the clusters split on their first access.
+     - major
+     - At the restart edge every cluster-facing front end is flushed identically in all
+       channels, and ``cluster_rst_o`` is released on a later edge after the pipelines
+       drain.
+     - test-top: restart during a read burst and during a half-sent write burst, with an
+       access in the first cycle after release (not yet written)
+   * - 5
+     - A read accepted near the end of a frame is promised a slot of the next frame,
+       which a schedule setting committed at that frame edge turns into a command slot.
+     - minor
+     - Schedule settings take effect at the second frame edge after the write.
+     - test-top: scrub and rebuild rates rewritten near a frame end with reads in
+       flight (not yet written)
+   * - 6
+     - The elastic buffer read relies on timing. A link reset, or a faulty sender timing
+       its writes onto the reading edge, makes a fault-free channel sample a metastable
+       entry and decode differently from its peers.
+     - critical
+     - An entry is released only when a Gray-coded written count, through the
+       synchronizer wrapper, shows it written. Writes near the synchronized release slot
+       are refused, and a link reset never touches an entry in use.
+     - test-top: link resets at random phases and a sender shifted onto the release
+       edge, with the written-count assertion (not yet written)
+   * - 7
+     - With one channel excluded, a second channel resets and comes back with an empty
+       exclusion mask. It counts the excluded channel's bad share, returns errors where
+       its peers return data, and its rebuild writes nothing.
+     - major
+     - The health word carries mask, mode and rebuild state. A channel leaving reset
+       adopts what two others agree on before it votes, and a channel whose mask
+       disagrees is accused.
+     - model membership; test-top: exclude one channel, reset and rejoin a second, then
+       read and rebuild, and rejoin_adopt_on_command_edge (not yet written)
+   * - 8
+     - Three channels slow and one fast by 100 ppm, with a stretch rule of ±1 and no
+       dead band: the median the group follows drifts and the spread passes 3 cycles
+       with no fault at all.
+     - critical
+     - The measurement is ceil(t) and the rule has a two-code dead band (stretch at +2
+       or more, shrink at -1 or less).
+     - formal-frame skew proof at a reduced frame length; test-top: ±100 ppm sweep with
+       a two-faced channel (not yet written)
+   * - 9
+     - The latency budget counted one slot twice and left out drift within a frame, so
+       a late channel's share was erased on every beat. With a second bad share, some
+       channels return SLVERR and others data.
+     - critical
+     - D = 22, ``ReadLatency`` = 31, an R buffer of at least 47 beats and one slot of
+       margin. No stage may be added to the read path.
+     - formal latency proof; test-top: worst allowed skew with a corrupted share
+       elsewhere (not yet written)
+   * - 10
+     - At power-up a two-faced channel shows two fault-free channels edges half a frame
+       apart. One midpoint step a frame takes 11 frames or more, and unlocked channels
+       sent no markers to step on.
+     - major
+     - Unlocked channels send beacons every 256 cycles with the sub-frame index, the
+       midpoint step runs on every beacon round, and coarse mode ends on a trimmed test
+       the faulty channel cannot hold open.
+     - test-top: initial synchronization from random phases, fault-free, with a silent
+       channel and with a two-faced channel (not yet written)
+   * - 11
+     - At power-up each fault-free channel first takes the edge a two-faced channel
+       shows it, then that channel shows each one its own edge. The midpoint rule
+       leaves the fault-free channels a third of a frame apart for good.
+     - critical
+     - Threshold start with announcements, which the frame clock is being built with.
+     - test-frame; test-top: initial synchronization cases (not yet written)
+   * - 12
+     - A scrub or rebuild read decodes a word as uncorrectable, gets zero data and
+       writes it back, so a flagged word becomes silently wrong data.
+     - critical
+     - An uncorrectable word is never written back. A rebuild target is included only
+       if the agreed reports show no such word in the pass, otherwise it stays erased
+       and the address is reported. Scrub and rebuild are not built yet.
+     - model write_path; model membership; test-top:
+       scrub_uncorrectable_no_writeback (not yet written)
+   * - 13
+     - After a restart the rejoined channel's status registers, counters and report
+       copies differ from those of the others, so the clusters read different values.
+     - critical
+     - At the restart edge all cluster-readable status, counters and agreed report
+       copies are cleared in all four channels, and the cluster reset is held until a
+       whole report rotation has arrived. Not built yet.
+     - model membership; test-top: restart_status_identical (not yet written)
+   * - 14
+     - After power-up the memory holds no valid codewords, so a partial write to a word
+       never written lets one faulty channel split the others.
+     - critical
+     - Every core reset writes zero shares into every word before the cluster leaves
+       reset (in ``ldr_share``).
+     - test-share; test-top: partial write to a never-written word with a faulty
+       channel (not yet written)
+   * - 15
+     - With one channel dead at power-up, each channel counts its start watchdog from
+       its own reset, so the clusters are released on different frames.
+     - critical
+     - Every channel starts the count on the frame edge after the agreed health words
+       first show a majority locked, and clears it when they stop showing one. Not
+       built yet, the frame clock has an interim start rule.
+     - test-top: power-up with one silent channel, cluster release compared across
+       channels (not yet written)
+   * - 16
+     - An excluded faulty channel keeps interrupting every cluster, because agreed
+       single-source interrupt requests are ORed over sources and exclusion changes
+       only the decoders.
+     - major
+     - From the exclusion edge, every channel ignores the excluded channel's interrupt
+       requests and stream words, and each source and request gets an interrupt enable.
+       Not built yet.
+     - test-top: interrupt requests from an excluded channel (not yet written)
+
+During a rebuild one channel is erased, so a further arbitrary fault is detected but
+cannot always be masked. This is outside the single-fault hypothesis, and the design
+makes no claim for it.

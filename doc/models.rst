@@ -1,0 +1,272 @@
+Protocol models
+===============
+
+We model-checked two parts of the design with Murphi before their RTL was written: the
+share write path, whose pipeline reads the state of the write queue and writes it later,
+and the membership protocol of exclusion, restart and reintegration. Both are run with
+rumur by ``make model``, which is not part of CI. Each verifier is compiled with
+``cc -O2 -mcx16`` and must finish within five minutes with no error, no violated
+invariant or assertion and no deadlock. Outputs go to ``build/model``.
+
+Each rule under test is a constant in its model. ``make model`` also builds every model
+once with each of these constants set to false and requires that run to fail with the
+expected message. This shows that each of these rules is needed and that the checks
+which catch its absence can fail. The other checks have no such run.
+
+Every decision listed below is a rule that the specification must state, and every
+counterexample below is a directed test for the top-level test plan.
+
+Results
+-------
+
+The runs below were made with ``make model`` on an eight-core machine that other jobs
+were loading at the same time (load average 30 to 40), so the times are only a guide.
+The whole target, the seven failing runs included, took 4 minutes 20 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - states
+     - rules fired
+     - time
+   * - ``write_path``
+     - no error
+     - 4,061,148
+     - 26,478,543
+     - 114 s
+   * - ``write_path_progress``
+     - no error, liveness proved
+     - 335,088
+     - 2,123,598
+     - 19 s
+   * - ``membership``
+     - no error
+     - 376
+     - 1,353,976
+     - 48 s
+
+Write path
+----------
+
+``dv/model/write_path.m`` follows one channel slot by slot. Every fault-free channel
+applies the same operations on the same slots, so one channel stands for all four.
+
+The model holds the share array, one write queue per bank with forwarding to every
+read, the AXI write front end with its table of RMWs in flight, the B order, and the
+scrub and rebuild requesters with their write-backs. A frame has five slots, in this
+order: command (no share read), processor, scrub, processor and rebuild. In each
+processor slot the model may place an AXI read of either word, and otherwise the front
+end may issue an RMW read. Every exchange read (AXI, RMW, scrub or rebuild) may decode
+as uncorrectable, which is a free choice of the checker.
+
+Sizes:
+
+* two words, each in its own bank, with two byte lanes each;
+* three write bursts per run, each of one word or of two consecutive words, every word
+  with a full strobe or one byte lane;
+* AXI reads in any number and at any time;
+* three entries per bank queue and three queue ports (AXI, scrub, rebuild);
+* two RMWs in flight;
+* an exchange latency of 3 slots from read request to decoded word, where the design
+  has 29.
+
+Every byte holds the sequence number of the burst that last wrote it, and a reference
+copy of each word applies the bursts in AXI order as they are pushed. The model checks:
+
+* in every state, the newest queued entry of each word, or the array when none is
+  queued, equals the reference copy;
+* a correctable AXI read returns the reference copy as it stood at the start of its
+  slot, and it sees every write whose B was sent in an earlier slot;
+* an RMW merge equals the reference copy with the new bytes applied, so no write is
+  lost and no full write is overwritten by an older RMW;
+* writes to one word enter the queue in AXI order;
+* a scrub or rebuild write-back that is not dropped carries the current value;
+* no queue overflows;
+* no deadlock, and, in the progress run at two bursts, that from every reachable
+  state a state in which every accepted burst has its B can still be reached.
+
+Decisions
+~~~~~~~~~
+
+* The front end hands at most one word a slot to the write path: one RMW read or one
+  push.
+* Every written word, full or partial, is compared with the RMW table as it stands at
+  the start of the slot. A word that matches an RMW goes no earlier than the slot after
+  that RMW's merge is pushed or after it retires as uncorrectable. A partial word that
+  went in the slot of the push would read the word without the merge.
+* The AXI queue port serves the oldest RMW merge before the next front-end word. A merge
+  that finds no space keeps the port.
+* An uncorrectable RMW retires without a push. The word keeps its value, the burst's B
+  is SLVERR, and the next write to the word may go in the following slot.
+* B leaves in AW order once every word of the burst has been pushed or retired.
+* A read in slot ``t`` sees the newest entry pushed before ``t`` and never one pushed
+  in ``t``. A bank drains only in a slot in which it is not read, after that slot's
+  lookup.
+* A scrub or rebuild write-back is dropped if a processor write (full word or RMW merge)
+  to the same word is pushed in any slot from the read slot to the write-back's own
+  push slot, both included. A write pushed in the read slot is not seen by the read, so
+  that slot must count.
+* A scrub or rebuild read that decodes as uncorrectable writes nothing back, because
+  the decoder returns zero data.
+* AXI pushes only while every bank queue has room for one push per port (at most
+  ``depth - 3`` entries at the start of the slot), because write-backs never wait.
+* Scrub and rebuild read consecutive words, which sit in different banks. With free
+  addresses the queue of a bank read in every other slot overflowed, so the queue depth
+  must be checked against the write-backs that can reach one bank between the slots in
+  which it is free.
+* Which of an AXI read and an RMW read gets a processor slot is left open. The model
+  allows both, and the front end must not let reads starve an RMW forever.
+
+Left out
+~~~~~~~~
+
+* The exchange latency is 3 slots instead of 29, so at most two RMWs and one write-back
+  of each kind overlap.
+* One word per bank, so the order of different words within one bank queue is not
+  exercised.
+* The merge of beats of one burst that fall in the same word, AXI handshakes and
+  backpressure, the R path and schedule changes.
+* Stamps are modelled as flags, so their wrap is not checked.
+* Resets.
+* Progress is checked at two bursts, as reachability (from every state the B of every
+  accepted burst can still be reached), so a read stream that starves RMWs is not
+  caught.
+
+Membership
+----------
+
+``dv/model/membership.m`` advances one frame per step. Channel 3 is faulty, channel 0 is
+the channel that resets and is reintegrated, and channels 1 and 2 stay fault-free. At
+every frame each channel that is out of reset sends its record: phase, exclusion mask,
+decoder mode, rebuild state (running, frames left, uncorrectable seen), command and
+accusations, with a rotating report. The two-round exchange is modelled by its
+guarantees: every fault-free channel gets the same copy of every record, a fault-free
+source's copy is its true record, and the faulty source's record is chosen freely, the
+same for every receiver. A channel in reset sends the default record.
+
+The software command of a frame is the same in every running cluster: none, exclude
+channel 0, exclude channel 3, restart or reintegrate channel 0. The faulty record may
+copy channel 1's state or claim an empty mask, may carry any command, may accuse channel
+0 or channel 1, and may report an uncorrectable word and any report value. Fault-free
+channels 1 and 2 may accuse the faulty one and may report an uncorrectable word during a
+pass, and every running fault-free channel accuses a running channel whose mask differs
+from its own. Channel 0 may enter a core reset in any state, and leave it in any later state. Each
+command in each state has an explicit outcome in the model, and any other combination
+is an error.
+
+Sizes: four channels, one faulty, a rebuild pass of two frames and a report rotation of
+two frames.
+
+The model checks:
+
+* running fault-free channels agree on mask, decoder mode and rebuild state after every
+  frame edge;
+* clusters of running fault-free channels leave reset on the same edge;
+* every running cluster sees the same report copies, and none of them empty;
+* channels 1 and 2 are never excluded;
+* a reintegrate command issued while channel 0 is running and excluded starts a pass
+  on that edge in every running channel, and the pass ends within its two frames.
+
+Decisions
+~~~~~~~~~
+
+* A channel leaving reset sends records but casts no vote until it has adopted. It
+  adopts the mask, mode and whole rebuild state (frames left and the uncorrectable
+  flag included) that two other running channels' agreed records carry, and then
+  applies the policy of the same edge to the same records.
+* A command executes on a strict majority of the channels enabled in the executing
+  channel's own mask, as in the command exchange of *A Fault-Tolerant Shared Memory
+  System Architecture for a Byzantine Resilient Computer* (B. P. Butler, MIT, 1989),
+  section 4.1.4. The model executes on that majority at once, which covers the later
+  execution after the watchdog.
+* At an edge the policy runs in this order: command, exclusion by accusation, rebuild
+  progress, cluster reset release.
+* A channel is excluded when two other channels accuse it. A running channel accuses
+  any running channel whose agreed mask differs from its own, and never a channel that
+  has not adopted yet.
+* Reintegrate is ignored when the target is not excluded, when a pass is already
+  running, or when the target's agreed health does not show it running.
+* Excluding the target, or the target's agreed health leaving the running state, ends
+  the pass with the target still excluded.
+* The pass ends on the same edge in every channel. The target is included only if no
+  agreed record (the faulty source's included) reported an uncorrectable word during the
+  pass. Otherwise it stays excluded and the address is reported. A faulty channel can
+  therefore keep the target out, which is detected but outside the single-fault
+  hypothesis.
+* The decoder mode returns to random when the mask becomes empty.
+* Report copies are stored at delivery by every channel out of reset, joining ones
+  included. The restart edge clears them in every channel, and the cluster reset is
+  held until a whole rotation has been delivered, then released on one edge.
+
+Left out
+~~~~~~~~
+
+* Only channel 0 resets and is reintegrated, and only one faulty channel (3) is
+  modelled.
+* The exchange itself, frame synchronization and late join timing.
+* The command watchdog and unanimity, the include command and schedule settings.
+* Counters and reports are reduced to the faulty source's rotating report, and
+  fault-free reports are constant.
+* Channel 0 never accuses the faulty channel on its error counts.
+* A channel's own share contents, so exclusion of channel 0 after its reset is left to
+  the command.
+
+Counterexamples
+---------------
+
+The failing runs of ``make model`` give these cases. Each was found within seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule removed
+     - failing case
+     - directed test
+   * - RMW address check (write path)
+     - A byte write to a word issues its RMW read. A full write to the same word is
+       pushed while the RMW is in flight, and the RMW merge is pushed after it, so the
+       full write is lost.
+     - top: partial_then_full_same_word. A byte store then a full store to one word,
+       back to back. A read after both B responses returns the full store's data.
+   * - write-back dropped for a push in its read slot (write path)
+     - A full write to word 0 is pushed in the slot in which the scrub reads word 0. The
+       write-back is not dropped and restores the old value.
+     - top: full_write_in_scrub_read_slot. A full store pushed in the scrub read slot of
+       its word. A later read returns the stored data.
+   * - no write-back of an uncorrectable word (write path)
+     - The scrub read of word 0 decodes as uncorrectable, and the zero data is written
+       back over the word.
+     - top: scrub_uncorrectable_no_writeback. Two corrupted shares of one word (or one
+       while a channel is excluded), then a scrub pass. Reads keep returning SLVERR, no
+       share changes, and the address is reported.
+   * - scrub and rebuild on consecutive words (write path)
+     - Scrub and rebuild write back into the bank that the processor reads in every
+       processor slot, faster than the bank drains, and the queue overflows.
+     - top: writebacks_into_read_bank. Reads of one bank in every processor slot while
+       scrub and rebuild run. No queue overflow assertion fires, and the data is intact.
+   * - command on a majority of enabled channels (membership)
+     - With unanimity only, the faulty channel sends a different command word and a
+       reintegrate of the running, excluded channel 0 never executes.
+     - top: reintegrate_with_dissenting_channel. Channel 3 sends a different command
+       word. The pass starts once the watchdog expires, and channel 0 is included when
+       it ends.
+   * - adopt, then apply the edge (membership)
+     - Channel 3 is excluded, channel 0 resets and rejoins. On the edge where it adopts,
+       a command excluding channel 0 executes in channels 1 and 2. Channel 0 adopts the
+       mask from before the edge and keeps itself included.
+     - top: rejoin_adopt_on_command_edge. Exclude channel 3, reset channel 0 and issue a
+       command that executes on its adoption edge. At the next edge the health words of
+       channels 0, 1 and 2 show the same mask.
+   * - hold the cluster reset for a rotation (membership)
+     - A restart releases the clusters on the next edge, before the copies are filled
+       again, so a cluster reads an empty report copy.
+     - top: restart_status_identical. Restart after channel 0 has rejoined. In the first
+       slot after the cluster reset is released, every status register and report copy
+       reads the same in all fault-free channels and none holds the cleared value.
+
+Clearing the copies at the restart edge without the hold fails the same check. A run by
+hand that kept the hold and left out the clear passed (544 states), because every copy is
+overwritten within the rotation. We keep both rules, since the real counters are not
+overwritten by a rotation.

@@ -1,0 +1,74 @@
+# PROTOCOL MODELS
+RUMUR ?= rumur
+MODEL_CC ?= cc
+MODEL_CFLAGS := -O2 -mcx16
+MODEL_TIMEOUT := 300
+MODEL_DIR := $(BUILD)/model
+
+.PHONY: model-write-path model-write-path-progress model-membership model-rules
+model: model-write-path model-write-path-progress model-membership model-rules
+
+# The safety run drops the liveness property, whose pass alone takes minutes at full size.
+# Progress is checked on its own at two bursts.
+$(MODEL_DIR)/write_path.m: dv/model/write_path.m
+	@mkdir -p $(@D)
+	sed '/^liveness/,/;$$/d' $< > $@
+
+$(MODEL_DIR)/write_path_progress.m: dv/model/write_path.m
+	@mkdir -p $(@D)
+	sed -e 's/^  NumBursts: 3;/  NumBursts: 2;/' -e 's/^  CheckProgress: false;/  CheckProgress: true;/' $< > $@
+	grep -q '^  NumBursts: 2;' $@
+	grep -q '^  CheckProgress: true;' $@
+
+$(MODEL_DIR)/membership.m: dv/model/membership.m
+	@mkdir -p $(@D)
+	cp $< $@
+
+$(MODEL_DIR)/%.c: $(MODEL_DIR)/%.m
+	$(RUMUR) --deadlock-detection stuttering --output $@ $<
+
+$(MODEL_DIR)/%.bin: $(MODEL_DIR)/%.c
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
+
+# A run passes only when the verifier exits cleanly, in time, and reports no error.
+define run_model
+	@echo "model: $(1)"
+	@timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$(1).bin > $(MODEL_DIR)/$(1).log 2>&1; \
+	status=$$?; \
+	grep -h 'No error found\|failed' $(MODEL_DIR)/$(1).log; \
+	grep 'states, .* rules fired' $(MODEL_DIR)/$(1).log; \
+	if [ $$status -ne 0 ]; then echo "model: $(1) failed with status $$status, see $(MODEL_DIR)/$(1).log"; exit 1; fi; \
+	grep -q 'No error found' $(MODEL_DIR)/$(1).log || { echo "model: $(1) did not finish"; exit 1; }
+endef
+
+model-write-path: $(MODEL_DIR)/write_path.bin
+	$(call run_model,write_path)
+
+model-write-path-progress: $(MODEL_DIR)/write_path_progress.bin
+	$(call run_model,write_path_progress)
+
+model-membership: $(MODEL_DIR)/membership.bin
+	$(call run_model,membership)
+
+# Each rule under test, set to false, must bring back its failing case.
+define check_rule
+	@echo "model: $(1) without $(2)"
+	@mkdir -p $(MODEL_DIR)/rules
+	@sed 's/^  $(2): true;/  $(2): false;/' dv/model/$(1).m > $(MODEL_DIR)/rules/$(1)_$(2).m
+	@grep -q '^  $(2): false;' $(MODEL_DIR)/rules/$(1)_$(2).m
+	@$(RUMUR) --output $(MODEL_DIR)/rules/$(1)_$(2).c $(MODEL_DIR)/rules/$(1)_$(2).m
+	@$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_DIR)/rules/$(1)_$(2).bin $(MODEL_DIR)/rules/$(1)_$(2).c -lpthread
+	@timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/rules/$(1)_$(2).bin > $(MODEL_DIR)/rules/$(1)_$(2).log 2>&1; \
+	status=$$?; \
+	if [ $$status -ne 1 ] || ! grep -q '$(3)' $(MODEL_DIR)/rules/$(1)_$(2).log; then \
+	  echo "model: $(1) without $(2) did not fail with '$(3)'"; exit 1; fi
+endef
+
+model-rules:
+	$(call check_rule,write_path,RmwAddressCheck,out of AXI order)
+	$(call check_rule,write_path,DropSameSlot,write-back would overwrite newer data)
+	$(call check_rule,write_path,SuppressUncorr,write-back would overwrite newer data)
+	$(call check_rule,write_path,ConsecutiveWords,write queue overflow)
+	$(call check_rule,membership,MajorityVote,did not start a pass)
+	$(call check_rule,membership,AdoptThenApply,agree on mask)
+	$(call check_rule,membership,HoldForRotation,empty report copy)
