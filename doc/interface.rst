@@ -172,7 +172,7 @@ Every outcome below is identical in every fault-free channel.
      - applied in AW order, B in AW order
    * - scrub or rebuild write-back and a processor write to the same word
      - the processor write wins; the write-back is dropped if the processor write was
-       queued after the scrub read
+       queued in the slot of the scrub read or later
    * - configuration commit and requests in flight
      - the register file is not built; schedule settings take effect two frame edges
        after they are written, so no accepted beat changes slot

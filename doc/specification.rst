@@ -23,6 +23,7 @@ The ports, their timing and the outcome of colliding requests are specified in
 
    interface
    design_review
+   models
    units/codec
    units/share
    units/axi
@@ -255,9 +256,50 @@ is not. The outcomes seen at the ports are listed in :doc:`interface`.
 
 Scrub and rebuild write back the share of every word they read and correct. A
 write-back is dropped if any processor write to the same word was pushed into the
-write queue after the read's request slot. The requester returns the share stamp
+write queue in the read's request slot or any later slot, up to and including the
+write-back's own push slot. The requester returns the share stamp
 (``shreq.rd_stamp``) of its read with the write-back, and the share array compares it
-with the stamps of processor writes still in its window.
+with the stamps of processor writes still in its window. A scrub or rebuild read that
+is uncorrectable writes nothing back, so a flagged word stays flagged until software
+rewrites it.
+
+The write-path model (:doc:`models`) fixed these further rules:
+
+* Every written word, full or partial, is compared with the RMWs in flight as they
+  stood at the start of its slot. A word that matches is pushed no earlier than the
+  slot after that RMW's merge is pushed, or after the RMW retires as uncorrectable.
+* An uncorrectable RMW retires without a push. Its word is unchanged and its burst's
+  B response is SLVERR.
+* B responses leave in AW order, once every word of the burst is pushed or retired.
+* Processor slots are shared by read beats and RMW reads in request order, so neither
+  can starve the other.
+
+Faults, exclusion and reintegration
+-----------------------------------
+
+Fault capture, the command phase, the scrubber and the register file are not built
+yet. The rules below bind them when they are, and the membership model in
+:doc:`models` checks them.
+
+* Everything the cluster can read or be interrupted by is agreed data or
+  lockstep-identical state.
+* A channel leaving reset does not vote until it has adopted the exclusion mask,
+  decoder mode and rebuild state that two running channels agree on.
+* A command executes on a strict majority of the channels enabled in the executing
+  channel's mask, at once on unanimity or after the watchdog otherwise. At a frame
+  edge the order is: command, exclusion by accusation, rebuild progress, cluster
+  reset release.
+* From the exclusion frame edge every channel ignores the excluded channel's interrupt
+  requests and stream words, and interrupts have an enable per source and request.
+* At the restart edge every cluster-readable status register, counter and agreed
+  report copy is cleared in all four channels, and the cluster reset is held until one
+  full report rotation has been received.
+* A rebuild pass includes its target only if the agreed reports show no uncorrectable
+  word in the pass. Otherwise the target stays erased and the addresses are reported,
+  so software can rewrite them and repeat the pass.
+* The start watchdog counts from the frame edge after the agreed health words first
+  show a majority locked, and clears when they stop showing one, so every channel
+  releases its cluster on the same frame.
 
 Resets
 ------

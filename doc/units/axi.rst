@@ -1,0 +1,199 @@
+AXI front end (ldr_axi)
+=======================
+
+``ldr_axi`` is the AXI4 target of the shared memory. It turns read bursts into one
+exchange read per beat, placed in processor slots in order, and returns the decoded
+beats at a constant latency. Writes are merged into 64-bit words, encoded locally and
+pushed into the share write queue. A word that is not written whole takes a
+read-modify-write (RMW) through the exchange. Every register of the unit advances only
+in active cycles (``tbase.active``), and every handshake counts only in an active cycle.
+
+The unit is split into a read front end (``ldr_axi_rd``) and a write front end
+(``ldr_axi_wr``). They share the processor slots: the read front end issues both read
+beats and RMW reads, and hands RMW results back to the write front end. The burst rules
+are in ``ldr_axi_pkg``.
+
+.. list-table:: Module files
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``rtl/ldr_axi.sv``
+     - unit top, interface connections, decode status
+   * - ``rtl/ldr_axi_rd.sv``
+     - AR gating, slot issue, result ring, R buffer and credits, R channel
+   * - ``rtl/ldr_axi_wr.sv``
+     - AW and W, beat merge, word table, RMW queue, write-queue pushes, B channel
+   * - ``rtl/ldr_axi_pkg.sv``
+     - burst error rule, lane mask, next beat address, unit sizes
+   * - ``rtl/chk/ldr_axi_chk.sv``
+     - bound checker with the latency monitor and invariants
+
+Read path
+---------
+
+An AR handshake is taken in active cycle ``A`` only when all of the following hold:
+
+* ``tbase.started`` is high and ``sched.ar_kind`` is ``SlotProc``;
+* no earlier read beat or RMW read will still wait for a processor slot in ``A+1``;
+* fewer than ``MaxOutstandingReads`` (8) bursts are outstanding;
+* the R buffer has credits for the whole burst, or one credit for an error burst;
+* no error burst is still sending beats.
+
+The accepted burst becomes the open burst. In every active cycle whose
+``sched.req_kind`` is ``SlotProc``, the open burst issues its next beat with
+``shreq.rd_valid`` and the word address (byte address bits 21..3). When no burst is open,
+the oldest waiting RMW read takes the slot. The first beat of a burst therefore issues in
+``A+1``, and later beats take the following processor slots. A burst that meets scrub,
+command-phase or rebuild slots simply shows gaps on R. A narrow beat (ARSIZE below 3)
+reads the word that holds its address, so every beat costs one slot.
+
+Each active cycle writes one entry of a 29-entry ring with the kind of the beat issued in
+that cycle (none, read, error or RMW), its RMW index and ``sched.req_slot``. The same
+entry is read back 29 active cycles later, which is when ``res`` carries the decoded
+word of that slot. A read or RMW result is accepted only if ``res.valid`` is set,
+``res.kind`` is ``SlotProc`` and ``res.tx_slot`` equals the recorded slot. Otherwise it
+is treated as uncorrectable. The checker asserts that this never happens.
+
+A read result is written into the R buffer in ``A+30`` and RVALID rises in ``A+31``
+(``ReadLatency``). A result with any codeword ``CwUncorr`` is returned as SLVERR with
+zero data. The timing does not depend on the data, the status or RREADY, because
+credits are reserved at AR acceptance. RREADY backpressure only delays later AR
+handshakes. When RREADY holds back older beats, the first beat of a burst appears in the
+cycle after the last older beat has left.
+
+.. list-table:: Read numbers
+   :header-rows: 1
+
+   * - quantity
+     - value
+   * - AR handshake to first beat request
+     - 1 slot
+   * - beat request to ``res``
+     - 29 slots
+   * - AR handshake to first RVALID
+     - 31 slots
+   * - R buffer
+     - 48 beats (``RbufBeats``)
+   * - outstanding read bursts
+     - 8
+   * - longest legal burst
+     - 16 beats
+
+Error bursts
+~~~~~~~~~~~~
+
+A burst is an error burst when it is not INCR, has more than 16 beats, has a size wider
+than the bus or crosses a 4 KiB boundary. An error read needs one credit and issues one
+beat without a share read (the slot carries a filler). That beat reaches the R buffer at
+the constant latency as SLVERR with zero data. The R output repeats it for every beat of
+the burst as RREADY allows, with RLAST on the last. ARREADY stays low from the
+acceptance of an error burst until its last beat has left, so a 256-beat error burst
+cannot hang the AR channel. An error write consumes its W beats, writes nothing and is
+answered with SLVERR in order.
+
+Write path
+----------
+
+Up to four write bursts can be accepted and not yet answered. W beats are taken for the
+oldest burst whose data is not complete. The beat address follows the INCR rule, and the
+strobe is masked with the byte lanes of the beat. Beats of one burst that fall in the
+same word are merged in a merge register. The register is closed by the last beat of the
+burst or by a beat for another word, and then goes to the word table.
+
+The word table has eight entries. A merged word with no strobe bit set is dropped. A word
+with all eight strobe bits set is encoded at once (``ldr_enc`` with ``channel_id_i``) and
+waits in the table for the write queue. Any other word takes an RMW: its table index
+enters the RMW read queue, the read front end issues the exchange read, and the decoded
+word comes back 29 slots later. The new bytes are merged over it, the result is encoded
+and the entry waits for the write queue. If the RMW read is uncorrectable, the entry is
+dropped, the word is left unchanged and the burst is answered with SLVERR.
+
+Pushes use ``shreq.wr_valid`` with ``wr_ready`` backpressure and ``wr_writeback`` low.
+When several entries wait, the lowest index goes first.
+
+Ordering
+~~~~~~~~
+
+A merged word enters the table only when no table entry holds the same word, full or
+partial, pending RMW or waiting to be pushed. The table therefore holds at most one entry
+per word, and the writes to one word enter the write queue in AXI order. An RMW read is
+issued only after the previous write to its word has been pushed, so it sees that write.
+RMWs to different words overlap. The checker asserts that no two valid entries hold the
+same word.
+
+A burst is answered once its last word has left the merge register and none of its words
+is still in the table. B responses leave in AW order. A read accepted after a B has been
+sent sees the whole burst, because every word was pushed before the B and the write queue
+forwards queued data to later reads. A read that overlaps an RMW in flight returns the old
+value of that word. Exclusive accesses are treated as normal accesses and answered OKAY.
+
+Reset and start
+---------------
+
+Every control register is reset synchronously by ``rst_ni``. ARREADY, AWREADY, WREADY,
+RVALID, BVALID and the share requests are low while ``rst_ni`` is low, and the ready
+signals are also low while ``tbase.started`` is low. ``flush_i`` (the restart flush of
+reintegration) is not implemented yet and is ignored.
+
+Verification
+------------
+
+The bound checker ``ldr_axi_chk`` holds a latency monitor. It ages every accepted burst
+in active cycles and requires that, while the oldest unfinished burst has sent no beat,
+RVALID is low before the burst is 31 slots old and high from then on. With RREADY high
+this is exactly the constant latency. It also checks R and B stability until the
+handshake, credit accounting (reserved credits equal buffered beats plus beats in the
+ring plus beats still to issue), RLAST placement, the single-entry-per-word rule of the
+word table, that share reads are issued only in processor slots, that results come from
+the recorded slot, and quiet ports in reset and before start.
+
+The testbench (``dv/axi/ldr_axi_tb.sv``) models the schedule of a 512-cycle frame with
+marker, command-phase, scrub and random rebuild slots, 0 to 2 slack cycles per frame and,
+in some tests, random stall cycles. It answers every share read 29 active cycles later
+from a word-level memory model with correct, corrected and uncorrectable status, drives
+filler results of every kind in the other slots, and updates the memory from the pushed
+shares. Each pushed share is compared with the share of the expected word taken from the
+galois encode table (``dv/tests/cases/rs_enc_table.hex``). Each R beat must match a value
+the word held between the AR handshake and the beat. The first beat of every burst must
+appear 31 slots after its AR, or in the slot after the older beats have left.
+
+.. list-table:: Tests and proofs
+   :header-rows: 1
+
+   * - name
+     - what it covers
+     - status
+   * - ``axi_order``
+     - partial then full, full then partial and partial then partial writes to one word,
+       with equal and different IDs, a three-write chain, narrow bursts merged into full
+       and partial words, and the same with a slow write queue
+     - passes
+   * - ``axi_long``
+     - ARLEN 63 and 255, WRAP, FIXED, 4 KiB crossings and an oversized transfer, for reads
+       and writes, each followed by a normal read that must take exactly 31 slots
+     - passes
+   * - ``axi_uncorr``
+     - uncorrectable words in and across bursts, failing RMWs alone and next to a full word
+       in one burst, healing by a full write
+     - passes
+   * - ``axi_reset``
+     - four resets in random traffic, an access in the first cycle after reset, and
+       requests held while the clusters have not started
+     - passes
+   * - ``axi_random`` (seeds 1 to 3)
+     - random reads and writes of every size with random strobes on 48 words, error bursts,
+       R, B and write-queue backpressure, stall cycles
+     - passes
+   * - ``formal-axi`` bmc
+     - every checker property, with free requests, slot kinds, active cycles and ready
+       signals, and results exactly 29 slots after each share read
+     - see below
+   * - ``formal-axi`` prove (abc pdr)
+     - the same properties unbounded
+     - see below
+
+The proof harness (``dv/axi/ldr_axi_fv.sv``) narrows AXI addresses to the low bytes of one
+page and leaves RDATA out of the stability property, so the data arrays fall outside the
+cone of influence. The schedule is free except that the request kind of a slot equals the
+AR kind of the slot before it.
