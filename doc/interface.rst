@@ -220,5 +220,12 @@ Simulation access
 -----------------
 
 The testbench may read and write one channel's stored shares through the simulation
-model of the SRAM wrapper, to inject corrupted shares. The path and the mapping of a
-word to a bank and row are given in :doc:`units/share`.
+model of the SRAM wrapper, to inject corrupted shares. Word ``w`` of a channel is
+stored in bank ``w mod 4``, at row ``w / 4``:
+
+``<ldr_top instance>.u_share.gen_bank[B].u_sram.mem[R]``
+
+with ``B = w[1:0]`` and ``R = w[WordsLog2-1:2]``. The bank index must be a constant in
+the hierarchical name, so a testbench selects it with a case statement. A write still
+in the write queue is not in ``mem`` yet. A backdoor access is safe once the word has
+had a few slots with no processor write to its bank.
