@@ -120,7 +120,9 @@ Reads
 * The first beat of every read burst is presented on R exactly 31 cluster cycles after
   its AR handshake (``ReadLatency``), whatever the data, faults, erasures, CRC errors
   and scrub activity. With the handshake in cycle ``A``, RVALID of the first beat is
-  high in cycle ``A + 31``.
+  high in cycle ``A + 31``. The one exception is RREADY backpressure: if beats of
+  earlier bursts are still held in the R buffer at ``A + 31``, the first beat follows
+  in the cycle after the last of them has left.
 * Later beats follow in the next processor slots. A beat is absent (RVALID low) in a
   cycle whose slot belongs to the command phase, a scrub block or the marker, so a
   burst that meets them shows gaps.
@@ -142,6 +144,7 @@ Writes
 * Beats of one burst that fall in one 64-bit word are merged. A word whose merged
   strobe is full is written directly. Any other word is written by a read-modify-write
   through the exchange.
+* A word whose merged strobe is empty is not written.
 * If the read of a read-modify-write is uncorrectable, that word is left unchanged and
   the burst's B response is SLVERR. The other words of the burst are written.
 * An illegal write burst (as for reads) consumes its data, writes nothing and answers

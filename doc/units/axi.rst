@@ -34,11 +34,11 @@ Read path
 
 An AR handshake is taken in active cycle ``A`` only when all of the following hold:
 
-* ``tbase.started`` is high and ``sched.ar_kind`` is ``SlotProc``;
-* no earlier read beat or RMW read will still wait for a processor slot in ``A+1``;
-* fewer than ``MaxOutstandingReads`` (8) bursts are outstanding;
-* the R buffer has credits for the whole burst, or one credit for an error burst;
-* no error burst is still sending beats.
+* ``tbase.started`` is high and ``sched.ar_kind`` is ``SlotProc``.
+* No earlier read beat or RMW read will still wait for a processor slot in ``A+1``.
+* Fewer than ``MaxOutstandingReads`` (8) bursts are outstanding.
+* The R buffer has credits for the whole burst, or one credit for an error burst.
+* No error burst is still sending beats.
 
 The accepted burst becomes the open burst. In every active cycle whose
 ``sched.req_kind`` is ``SlotProc``, the open burst issues its next beat with
@@ -156,7 +156,9 @@ filler results of every kind in the other slots, and updates the memory from the
 shares. Each pushed share is compared with the share of the expected word taken from the
 galois encode table (``dv/tests/cases/rs_enc_table.hex``). Each R beat must match a value
 the word held between the AR handshake and the beat. The first beat of every burst must
-appear 31 slots after its AR, or in the slot after the older beats have left.
+appear 31 slots after its AR, or in the slot after the older beats have left. The seed
+also selects the channel number (seed modulo 4), so the four runs of ``axi_random``
+cover the data and the parity channels.
 
 .. list-table:: Tests and proofs
    :header-rows: 1
@@ -181,19 +183,45 @@ appear 31 slots after its AR, or in the slot after the older beats have left.
      - four resets in random traffic, an access in the first cycle after reset, and
        requests held while the clusters have not started
      - passes
-   * - ``axi_random`` (seeds 1 to 3)
+   * - ``axi_random`` (seeds 1 to 4)
      - random reads and writes of every size with random strobes on 48 words, error bursts,
        R, B and write-queue backpressure, stall cycles
      - passes
-   * - ``formal-axi`` bmc
-     - every checker property, with free requests, slot kinds, active cycles and ready
-       signals, and results exactly 29 slots after each share read
-     - see below
-   * - ``formal-axi`` prove (abc pdr)
-     - the same properties unbounded
-     - see below
+   * - ``formal-axi``
+     - bounded proof, depth 35 from reset (abc bmc3), of ``a_latency``, ``a_credit``,
+       ``a_rlast``, ``a_slot`` and ``a_result_match``
+     - passes
+   * - ``prove`` task of the same file
+     - the same properties unbounded (abc pdr)
+     - not closed, see below
 
-The proof harness (``dv/axi/ldr_axi_fv.sv``) narrows AXI addresses to the low bytes of one
-page and leaves RDATA out of the stability property, so the data arrays fall outside the
-cone of influence. The schedule is free except that the request kind of a slot equals the
-AR kind of the slot before it.
+The proof harness (``dv/axi/ldr_axi_fv.sv``) leaves free the AR requests, the slot kinds,
+the active cycles, ``tbase.started``, RREADY and the decode status. It answers every share
+read with a result exactly 29 active cycles later. The request kind of a slot equals the AR
+kind of the slot before it, as in the schedule. The RMW request queue, as seen by the read
+front end, is a cut point with free values, which covers any write traffic. The
+write-side properties are left to simulation in this task, and RDATA is left out of the
+stability check, so the data arrays fall outside the cone of influence.
+
+The bound is 35 steps from reset. It checks the no-early-beat half of the latency
+property for every burst accepted within the bound, and the on-time half only for
+bursts accepted in the first three slots after reset. The run takes about one minute.
+Each further step costs several times the previous one, so we did not go deeper. The
+proof does fail, as it should, when RVALID is delayed by one slot or when RMW reads are
+given priority over an open burst. The unbounded ``prove`` task (abc pdr) ran for about
+six minutes without converging and was stopped. Constant latency over long runs
+therefore rests on the simulation measurement of every first beat and on the
+``a_latency`` assertion, which is active in every test.
+
+Limitations
+-----------
+
+* ``flush_i`` is not implemented, so a restart edge does not yet discard beats, B
+  responses or partly received write bursts.
+* WLAST ends a write burst. A W channel whose WLAST disagrees with AWLEN is not
+  detected.
+* A merged word with no strobe bit set is dropped, so it costs no slot and no write.
+* ARREADY depends on the AR payload, because the credits needed follow ARLEN and the
+  error rule.
+* Eight RMWs can be in flight, so a stream of partial writes reaches about eight words
+  per 31 slots. Full-word writes are limited only by the write queue.

@@ -1,0 +1,322 @@
+// Bound checker of the AXI front end: read latency, handshakes, credits and write order.
+module ldr_axi_chk
+  import ldr_pkg::*;
+  import ldr_axi_pkg::*;
+#(
+    parameter int unsigned IdW = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       active,
+    input logic       started,
+    input slot_kind_e req_kind,
+
+    input logic [     IdW-1:0] awid,
+    input logic [AxiAddrW-1:0] awaddr,
+    input logic [    LenW-1:0] awlen,
+    input logic [   SizeW-1:0] awsize,
+    input logic [  BurstW-1:0] awburst,
+    input logic                awvalid,
+    input logic                awready,
+    input logic                wvalid,
+    input logic                wready,
+    input logic [     IdW-1:0] bid,
+    input logic [         1:0] bresp,
+    input logic                bvalid,
+    input logic                bready,
+    input logic [     IdW-1:0] arid,
+    input logic [AxiAddrW-1:0] araddr,
+    input logic [    LenW-1:0] arlen,
+    input logic [   SizeW-1:0] arsize,
+    input logic [  BurstW-1:0] arburst,
+    input logic                arvalid,
+    input logic                arready,
+    input logic [     IdW-1:0] rid,
+    input logic [   DataW-1:0] rdata,
+    input logic [         1:0] rresp,
+    input logic                rlast,
+    input logic                rvalid,
+    input logic                rready,
+
+    input logic rd_valid,
+    input logic wr_valid,
+
+    // READ FRONT END STATE
+    input logic               issue_beat,
+    input logic               result_beat,
+    input logic [        1:0] ring_kind,     // beat kind of the result due now
+    input logic               result_match,
+    input logic               cur_valid,
+    input logic               cur_error,
+    input logic [  BeatW-1:0] cur_left,
+    input logic [CreditW-1:0] credit_used,
+    input logic [CreditW-1:0] rbuf_count,
+    input logic [BurstPtrW:0] burst_count,
+
+    // WRITE FRONT END STATE
+    input logic       [WordSlots-1:0] word_valid,
+    input word_addr_t                 word_addr [WordSlots],
+    input logic       [ WordIndexW:0] rmw_count
+);
+
+  localparam int unsigned AgeW = 6;
+  localparam logic [AgeW-1:0] AgeMax = '1;
+
+  logic ar_fire;
+  logic r_fire;
+  logic aw_fire;
+  logic b_fire;
+  assign ar_fire = active && arvalid && arready;
+  assign r_fire  = active && rvalid && rready;
+  assign aw_fire = active && awvalid && awready;
+  assign b_fire  = active && bvalid && bready;
+
+  // LATENCY MONITOR
+  // Each accepted burst ages in slots. The first beat of the oldest burst must be on R exactly
+  // when the burst is ReadLatency slots old, or at once if older beats held it back.
+  logic [AgeW-1:0] mon_age_q[BurstSlots];
+  logic [LenW-1:0] mon_len_q[BurstSlots];
+  logic [BurstPtrW-1:0] mon_wr_q;
+  logic [BurstPtrW-1:0] mon_rd_q;
+  logic [BurstPtrW:0] mon_count_q;
+  logic [LenW-1:0] mon_beat_q;
+  logic mon_head;
+  logic mon_first;
+  logic mon_due;
+  logic latency_ok;
+
+  assign mon_head = (mon_count_q != '0);
+  assign mon_first = mon_head && (mon_beat_q == '0);
+  assign mon_due = (mon_age_q[mon_rd_q] >= AgeW'(ReadLatency));
+  assign latency_ok = !active || (mon_head ? (!mon_first || (rvalid == mon_due)) : !rvalid);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mon_wr_q <= '0;
+      mon_rd_q <= '0;
+      mon_count_q <= '0;
+      mon_beat_q <= '0;
+    end else if (active) begin
+      if (ar_fire) begin
+        mon_wr_q <= mon_wr_q + 1'b1;
+      end
+      if (r_fire && rlast) begin
+        mon_rd_q <= mon_rd_q + 1'b1;
+      end
+      mon_count_q <= mon_count_q + (BurstPtrW + 1)'(ar_fire) - (BurstPtrW + 1)'(r_fire && rlast);
+      if (r_fire) begin
+        mon_beat_q <= rlast ? '0 : mon_beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < BurstSlots; i++) begin
+      if (!rst_ni) begin
+        mon_age_q[i] <= '0;
+      end else if (active) begin
+        if (ar_fire && (mon_wr_q == BurstPtrW'(i))) begin
+          mon_age_q[i] <= AgeW'(1);
+          mon_len_q[i] <= arlen;
+        end else if (mon_age_q[i] != AgeMax) begin
+          mon_age_q[i] <= mon_age_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // SHADOW COUNTS
+  logic [CreditW-1:0] ring_beats_q;  // issued beats whose result is not yet in the R buffer
+  logic [CreditW-1:0] pending_beats;
+  logic credit_ok;
+  logic rlast_ok;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ring_beats_q <= '0;
+    end else if (active) begin
+      ring_beats_q <= ring_beats_q + CreditW'(issue_beat) - CreditW'(result_beat);
+    end
+  end
+
+  assign pending_beats = !cur_valid ? '0 : cur_error ? CreditW'(1) : CreditW'(cur_left) + 1'b1;
+  assign credit_ok = (credit_used <= CreditW'(RbufBeats)) &&
+      (credit_used == rbuf_count + ring_beats_q + pending_beats) &&
+      (burst_count <= (BurstPtrW + 1)'(BurstSlots)) && (burst_count == mon_count_q);
+  assign rlast_ok = !rvalid || !mon_head || (rlast == (mon_beat_q == mon_len_q[mon_rd_q]));
+
+  // HANDSHAKE HOLD
+  // The proof leaves RDATA out, which keeps the R buffer data outside its cone of influence.
+`ifdef FORMAL
+  localparam int unsigned RPayloadW = IdW + 3;
+  logic [RPayloadW-1:0] r_payload;
+  assign r_payload = {rid, rresp, rlast};
+`else
+  localparam int unsigned RPayloadW = IdW + DataW + 3;
+  logic [RPayloadW-1:0] r_payload;
+  assign r_payload = {rid, rdata, rresp, rlast};
+`endif
+  logic                 r_hold_q;
+  logic [RPayloadW-1:0] r_payload_q;
+  logic                 b_hold_q;
+  logic [      IdW+1:0] b_payload_q;
+  logic                 hold_ok;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      r_hold_q <= 1'b0;
+      b_hold_q <= 1'b0;
+    end else begin
+      r_hold_q <= rvalid && !r_fire;
+      b_hold_q <= bvalid && !b_fire;
+    end
+    r_payload_q <= r_payload;
+    b_payload_q <= {bid, bresp};
+  end
+
+  assign hold_ok = (!r_hold_q || (rvalid && (r_payload_q == r_payload))) &&
+      (!b_hold_q || (bvalid && (b_payload_q == {bid, bresp})));
+
+  // WRITE ORDER
+  // At most one table entry per word, so writes to a word are pushed in AXI order.
+  logic word_unique;
+
+  always_comb begin
+    word_unique = 1'b1;
+    for (int i = 0; i < WordSlots; i++) begin
+      for (int j = i + 1; j < WordSlots; j++) begin
+        if (word_valid[i] && word_valid[j] && (word_addr[i] == word_addr[j])) begin
+          word_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  // PORT RULES
+  // Ring kinds 1 and 3 are share reads and RMW reads, which expect a result of their own slot.
+  logic result_due;
+  logic quiet_ok;
+  logic slot_ok;
+
+  assign quiet_ok = (started || (!arready && !awready && !wready)) &&
+      (active || (!arready && !awready && !wready && !rd_valid && !wr_valid));
+  assign result_due = (ring_kind == 2'd1) || (ring_kind == 2'd3);
+  assign slot_ok = !rd_valid || (active && (req_kind == SlotProc));
+
+  // PROOF PROPERTIES
+  // One expression each, so that the proof front end and the simulator read the same text.
+  a_latency :
+  assert property (@(posedge clk_i) !rst_ni || latency_ok);
+  a_credit :
+  assert property (@(posedge clk_i) !rst_ni || credit_ok);
+  a_rlast :
+  assert property (@(posedge clk_i) !rst_ni || rlast_ok);
+  a_hold :
+  assert property (@(posedge clk_i) !rst_ni || hold_ok);
+  a_word_unique :
+  assert property (@(posedge clk_i) !rst_ni || word_unique);
+  a_rmw_count :
+  assert property (@(posedge clk_i) !rst_ni || (rmw_count <= (WordIndexW + 1)'(WordSlots)));
+  a_quiet :
+  assert property (@(posedge clk_i) !rst_ni || quiet_ok);
+  a_slot :
+  assert property (@(posedge clk_i) !rst_ni || slot_ok);
+  a_result_match :
+  assert property (@(posedge clk_i) !rst_ni || !active || !result_due || result_match);
+  a_reset_quiet :
+  assert property (@(posedge clk_i) rst_ni ||
+      (!arready && !awready && !wready && !rvalid && !bvalid && !rd_valid && !wr_valid));
+
+`ifndef FORMAL
+  // SEQUENCE FORMS FOR SIMULATION
+  property p_first_beat;
+    @(posedge clk_i) disable iff (!rst_ni) (active && mon_first) |-> (rvalid == mon_due);
+  endproperty
+  a_first_beat :
+  assert property (p_first_beat);
+
+  a_r_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rvalid && !r_fire) |=>
+      (rvalid && $stable(
+      {rid, rdata, rresp, rlast}
+  )));
+  a_b_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bvalid && !b_fire) |=>
+      (bvalid && $stable(
+      {bid, bresp}
+  )));
+  a_r_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!mon_head) |-> !rvalid);
+  a_rbuf_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_beat |->
+      (rbuf_count < CreditW'(RbufBeats)));
+
+  // Environment rules that the testbench must keep.
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (arvalid && !ar_fire) |=>
+      (arvalid && $stable(
+      {arid, araddr, arlen, arsize, arburst}
+  )));
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (awvalid && !aw_fire) |=>
+      (awvalid && $stable(
+      {awid, awaddr, awlen, awsize, awburst}
+  )));
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wvalid && !(active && wready)) |=>
+      wvalid);
+`endif
+
+endmodule
+
+bind ldr_axi ldr_axi_chk #(
+    .IdW(IdW)
+) u_axi_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .active      (tbase.active),
+    .started     (tbase.started),
+    .req_kind    (sched.req_kind),
+    .awid        (axi.awid),
+    .awaddr      (axi.awaddr),
+    .awlen       (axi.awlen),
+    .awsize      (axi.awsize),
+    .awburst     (axi.awburst),
+    .awvalid     (axi.awvalid),
+    .awready     (axi.awready),
+    .wvalid      (axi.wvalid),
+    .wready      (axi.wready),
+    .bid         (axi.bid),
+    .bresp       (axi.bresp),
+    .bvalid      (axi.bvalid),
+    .bready      (axi.bready),
+    .arid        (axi.arid),
+    .araddr      (axi.araddr),
+    .arlen       (axi.arlen),
+    .arsize      (axi.arsize),
+    .arburst     (axi.arburst),
+    .arvalid     (axi.arvalid),
+    .arready     (axi.arready),
+    .rid         (axi.rid),
+    .rdata       (axi.rdata),
+    .rresp       (axi.rresp),
+    .rlast       (axi.rlast),
+    .rvalid      (axi.rvalid),
+    .rready      (axi.rready),
+    .rd_valid    (shreq.rd_valid),
+    .wr_valid    (shreq.wr_valid),
+    .issue_beat  (u_rd.issue_beat),
+    .result_beat (u_rd.result_beat),
+    .ring_kind   (u_rd.ring_kind),
+    .result_match(u_rd.result_match),
+    .cur_valid   (u_rd.cur_valid_q),
+    .cur_error   (u_rd.cur_error_q),
+    .cur_left    (u_rd.cur_left_q),
+    .credit_used (u_rd.credit_used_q),
+    .rbuf_count  (u_rd.rbuf_count_q),
+    .burst_count (u_rd.burst_count_q),
+    .word_valid  (u_wr.word_valid_q),
+    .word_addr   (u_wr.word_addr_q),
+    .rmw_count   (u_wr.rmw_count_q)
+);

@@ -1,0 +1,4 @@
+rtl/ldr_axi_pkg.sv
+rtl/ldr_axi_rd.sv
+rtl/ldr_axi_wr.sv
+rtl/ldr_axi.sv

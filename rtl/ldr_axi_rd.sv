@@ -1,0 +1,281 @@
+// AXI read front end: AR gating, processor-slot issue, result ring and R buffer.
+module ldr_axi_rd
+  import ldr_pkg::*;
+  import ldr_axi_pkg::*;
+#(
+    parameter int unsigned IdW = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // TIME BASE AND SCHEDULE
+    input logic                   active_i,
+    input logic                   started_i,
+    input slot_kind_e             ar_kind_i,
+    input slot_kind_e             req_kind_i,
+    input logic       [SlotW-1:0] req_slot_i,
+
+    // AR CHANNEL
+    input  logic [     IdW-1:0] arid_i,
+    input  logic [AxiAddrW-1:0] araddr_i,
+    input  logic [    LenW-1:0] arlen_i,
+    input  logic [   SizeW-1:0] arsize_i,
+    input  logic [  BurstW-1:0] arburst_i,
+    input  logic                arvalid_i,
+    output logic                arready_o,
+
+    // R CHANNEL
+    output logic [  IdW-1:0] rid_o,
+    output logic [DataW-1:0] rdata_o,
+    output logic [      1:0] rresp_o,
+    output logic             rlast_o,
+    output logic             rvalid_o,
+    input  logic             rready_i,
+
+    // SHARE READ REQUEST
+    output logic       rd_valid_o,
+    output word_addr_t rd_addr_o,
+
+    // DECODED WORD
+    input logic                   res_valid_i,
+    input slot_kind_e             res_kind_i,
+    input logic       [SlotW-1:0] res_tx_slot_i,
+    input logic       [DataW-1:0] res_data_i,
+    input logic                   res_uncorr_i,
+
+    // RMW READS FROM THE WRITE FRONT END
+    input  logic                        rmw_valid_i,
+    input  logic                        rmw_multi_i,       // two or more waiting
+    input  word_addr_t                  rmw_addr_i,
+    input  logic       [WordIndexW-1:0] rmw_index_i,
+    output logic                        rmw_pop_o,
+    output logic                        rmw_done_o,
+    output logic       [WordIndexW-1:0] rmw_done_index_o,
+    output logic                        rmw_done_fail_o
+);
+
+  typedef enum logic [1:0] {
+    BeatNone  = 2'd0,
+    BeatRead  = 2'd1,
+    BeatError = 2'd2,
+    BeatRmw   = 2'd3
+  } beat_kind_e;
+
+  // BURST BEING ISSUED
+  logic                        cur_valid_q;
+  logic       [  AxiAddrW-1:0] cur_addr_q;
+  logic       [     BeatW-1:0] cur_left_q;  // beats after the next one
+  logic       [     SizeW-1:0] cur_size_q;
+  logic                        cur_error_q;
+
+  logic                        issue_slot;
+  logic                        issue_beat;
+  logic                        issue_rmw;
+
+  // AR GATING
+  logic                        ar_error;
+  logic       [   CreditW-1:0] ar_credits;
+  logic       [   CreditW-1:0] credit_used_q;
+  logic       [   CreditW-1:0] credit_free;
+  logic                        queue_clear;
+  logic                        ar_fire;
+
+  // RESULT RING
+  beat_kind_e                  ring_kind_q                                       [ResultDelay];
+  logic       [WordIndexW-1:0] ring_index_q                                      [ResultDelay];
+  logic       [     SlotW-1:0] ring_slot_q                                       [ResultDelay];
+  logic       [     RingW-1:0] ring_ptr_q;
+  beat_kind_e                  ring_kind_in;
+  beat_kind_e                  ring_kind;
+  logic       [     SlotW-1:0] ring_slot;  // transmit slot of the result due now
+  logic                        result_beat;
+  logic                        result_match;
+  logic                        result_fail;
+
+  // R BUFFER
+  logic       [     DataW-1:0] rbuf_data_q                                       [  RbufBeats];
+  logic                        rbuf_error_q                                      [  RbufBeats];
+  logic       [  RbufPtrW-1:0] rbuf_wr_q;
+  logic       [  RbufPtrW-1:0] rbuf_rd_q;
+  logic       [   CreditW-1:0] rbuf_count_q;
+
+  // READ BURSTS IN ORDER
+  logic       [       IdW-1:0] burst_id_q                                        [ BurstSlots];
+  logic       [      LenW-1:0] burst_len_q                                       [ BurstSlots];
+  logic                        burst_error_q                                     [ BurstSlots];
+  logic       [ BurstPtrW-1:0] burst_wr_q;
+  logic       [ BurstPtrW-1:0] burst_rd_q;
+  logic       [   BurstPtrW:0] burst_count_q;
+  logic                        error_busy_q;  // an error burst is not yet out
+
+  logic       [      LenW-1:0] beat_q;
+  logic                        r_fire;
+  logic                        entry_pop;
+  logic                        burst_pop;
+
+  // ISSUE
+  // The open burst goes first, so an RMW read queued in the AR cycle waits behind it.
+  assign issue_slot = active_i && (req_kind_i == SlotProc);
+  assign issue_beat = issue_slot && cur_valid_q;
+  assign issue_rmw = issue_slot && !cur_valid_q && rmw_valid_i;
+
+  assign rd_valid_o = rst_ni && ((issue_beat && !cur_error_q) || issue_rmw);
+  assign rd_addr_o = cur_valid_q ? cur_addr_q[AxiAddrW-1:WordOffsetW] : rmw_addr_i;
+  assign rmw_pop_o = issue_rmw;
+
+  // AR HANDSHAKE
+  assign ar_error = burst_error(araddr_i[PageW-1:0], arlen_i, arsize_i, arburst_i);
+  assign ar_credits = ar_error ? CreditW'(1) : CreditW'(arlen_i[BeatW-1:0]) + 1'b1;
+  assign credit_free = CreditW'(RbufBeats) - credit_used_q;
+
+  // Nothing older may still wait for a processor slot in the next slot.
+  assign queue_clear = (!cur_valid_q || (issue_slot && (cur_left_q == '0))) &&
+      (!rmw_valid_i || (!rmw_multi_i && issue_slot && !cur_valid_q));
+
+  assign arready_o = rst_ni && active_i && started_i && (ar_kind_i == SlotProc) && queue_clear &&
+      (burst_count_q < (BurstPtrW + 1)'(BurstSlots)) && (credit_free >= ar_credits) &&
+      !error_busy_q;
+  assign ar_fire = arvalid_i && arready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+    end else if (active_i) begin
+      if (ar_fire) begin
+        cur_valid_q <= 1'b1;
+      end else if (issue_beat && (cur_left_q == '0)) begin
+        cur_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (active_i) begin
+      if (ar_fire) begin
+        cur_addr_q  <= araddr_i;
+        cur_left_q  <= ar_error ? '0 : arlen_i[BeatW-1:0];
+        cur_size_q  <= arsize_i;
+        cur_error_q <= ar_error;
+      end else if (issue_beat) begin
+        cur_addr_q <= next_addr(cur_addr_q, cur_size_q);
+        cur_left_q <= cur_left_q - 1'b1;
+      end
+    end
+  end
+
+  // RESULT RING
+  // Every slot writes the entry it reads, so a result is due exactly ResultDelay slots later.
+  always_comb begin
+    ring_kind_in = BeatNone;
+    if (issue_beat) begin
+      ring_kind_in = cur_error_q ? BeatError : BeatRead;
+    end else if (issue_rmw) begin
+      ring_kind_in = BeatRmw;
+    end
+  end
+
+  assign ring_kind = ring_kind_q[ring_ptr_q];
+  assign ring_slot = ring_slot_q[ring_ptr_q];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ring_ptr_q <= '0;
+      for (int i = 0; i < ResultDelay; i++) begin
+        ring_kind_q[i] <= BeatNone;
+      end
+    end else if (active_i) begin
+      ring_kind_q[ring_ptr_q] <= ring_kind_in;
+      ring_ptr_q <= (ring_ptr_q == RingW'(ResultDelay - 1)) ? '0 : ring_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (active_i) begin
+      ring_index_q[ring_ptr_q] <= rmw_index_i;
+      ring_slot_q[ring_ptr_q]  <= req_slot_i;
+    end
+  end
+
+  // A result from the wrong slot is treated as uncorrectable rather than trusted.
+  assign result_match = res_valid_i && (res_kind_i == SlotProc) && (res_tx_slot_i == ring_slot);
+  assign result_fail = res_uncorr_i || !result_match;
+
+  assign result_beat = active_i && ((ring_kind == BeatRead) || (ring_kind == BeatError));
+  assign rmw_done_fail_o = result_fail;
+  assign rmw_done_o = active_i && (ring_kind == BeatRmw);
+  assign rmw_done_index_o = ring_index_q[ring_ptr_q];
+
+  // R BUFFER
+  always_ff @(posedge clk_i) begin
+    if (result_beat) begin
+      rbuf_data_q[rbuf_wr_q]  <= ((ring_kind == BeatRead) && !result_fail) ? res_data_i : '0;
+      rbuf_error_q[rbuf_wr_q] <= (ring_kind == BeatError) || result_fail;
+    end
+  end
+
+  assign r_fire = active_i && rvalid_o && rready_i;
+  assign entry_pop = r_fire && (!burst_error_q[burst_rd_q] || rlast_o);
+  assign burst_pop = r_fire && rlast_o;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rbuf_wr_q <= '0;
+      rbuf_rd_q <= '0;
+      rbuf_count_q <= '0;
+      credit_used_q <= '0;
+    end else if (active_i) begin
+      if (result_beat) begin
+        rbuf_wr_q <= (rbuf_wr_q == RbufPtrW'(RbufBeats - 1)) ? '0 : rbuf_wr_q + 1'b1;
+      end
+      if (entry_pop) begin
+        rbuf_rd_q <= (rbuf_rd_q == RbufPtrW'(RbufBeats - 1)) ? '0 : rbuf_rd_q + 1'b1;
+      end
+      rbuf_count_q  <= rbuf_count_q + CreditW'(result_beat) - CreditW'(entry_pop);
+      credit_used_q <= credit_used_q + (ar_fire ? ar_credits : '0) - CreditW'(entry_pop);
+    end
+  end
+
+  // BURST ORDER
+  always_ff @(posedge clk_i) begin
+    if (active_i && ar_fire) begin
+      burst_id_q[burst_wr_q]    <= arid_i;
+      burst_len_q[burst_wr_q]   <= arlen_i;
+      burst_error_q[burst_wr_q] <= ar_error;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      burst_wr_q <= '0;
+      burst_rd_q <= '0;
+      burst_count_q <= '0;
+      error_busy_q <= 1'b0;
+      beat_q <= '0;
+    end else if (active_i) begin
+      if (ar_fire) begin
+        burst_wr_q <= burst_wr_q + 1'b1;
+      end
+      if (burst_pop) begin
+        burst_rd_q <= burst_rd_q + 1'b1;
+      end
+      burst_count_q <= burst_count_q + (BurstPtrW + 1)'(ar_fire) - (BurstPtrW + 1)'(burst_pop);
+      if (ar_fire && ar_error) begin
+        error_busy_q <= 1'b1;
+      end else if (burst_pop && burst_error_q[burst_rd_q]) begin
+        error_busy_q <= 1'b0;
+      end
+      if (r_fire) begin
+        beat_q <= rlast_o ? '0 : beat_q + 1'b1;
+      end
+    end
+  end
+
+  // R CHANNEL
+  // An error burst has one buffer entry, and the output repeats it for every beat.
+  assign rvalid_o = rst_ni && (rbuf_count_q != '0);
+  assign rid_o = burst_id_q[burst_rd_q];
+  assign rdata_o = rbuf_data_q[rbuf_rd_q];
+  assign rresp_o = rbuf_error_q[rbuf_rd_q] ? RespSlverr : RespOkay;
+  assign rlast_o = (beat_q == burst_len_q[burst_rd_q]);
+
+endmodule
