@@ -10,6 +10,40 @@ decoder of every channel in the same slot.
 All registers of the unit advance only on active cycles (``tbase.active``) and hold
 through slack cycles. Every output is meant to be sampled on active cycles only.
 
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - modport
+     - use
+   * - ``clk_i``, ``rst_ni``, ``channel_id_i``
+     -
+     - core clock, synchronous reset, channel strap (changed only in reset)
+   * - ``tbase``
+     - ``ldr_time_if.dst``
+     - ``active``, ``slot``, ``frame``, ``running``
+   * - ``cfg``
+     - ``ldr_cfg_if.dst``
+     - ``exclude``, ``rebuild_rate``
+   * - ``sched``
+     - ``ldr_sched_if.src``
+     - lookahead kinds to the share array and the AXI front end
+   * - ``share_rd``
+     - ``ldr_shrd_if.xsched``
+     - local share of the current transmit slot
+   * - ``tx0``, ``tx1``, ``tx2``
+     - ``ldr_xtx_if.xsched``
+     - data flit payload per link
+   * - ``rx0``, ``rx1``, ``rx2``
+     - ``ldr_xrx_if.xsched``
+     - elastic-buffer release per link
+   * - ``cmd``
+     - ``ldr_cmd_if.xsched``
+     - command-phase words out and in
+   * - ``dec``
+     - ``ldr_dec_if.xsched``
+     - four shares and erasures of a slot to the decoder
+
 Schedule
 --------
 
