@@ -82,7 +82,7 @@ Channel ``k`` stores symbol ``k`` of each codeword. Byte ``j`` of a share (bits
 ``8j+7 .. 8j``) holds symbol ``k`` of codeword ``j``. Channels 0 and 1 therefore hold
 the even and odd data bytes, and channels 2 and 3 hold parity.
 
-The worked vectors below were produced by galois.
+The worked vectors below were produced by galois (``dv/scripts/rs_vectors.py``).
 
 .. list-table::
    :header-rows: 1
@@ -92,11 +92,26 @@ The worked vectors below were produced by galois.
      - share 1
      - share 2
      - share 3
-   * - see ``dv/tests/cases/rs_vectors.txt``
-     -
-     -
-     -
-     -
+   * - ``0000000000000000``
+     - ``00000000``
+     - ``00000000``
+     - ``00000000``
+     - ``00000000``
+   * - ``ffffffffffffffff``
+     - ``ffffffff``
+     - ``ffffffff``
+     - ``03030303``
+     - ``76767676``
+   * - ``0123456789abcdef``
+     - ``2367abef``
+     - ``014589cd``
+     - ``8523d472``
+     - ``16509adc``
+   * - ``8000000000000001``
+     - ``00000001``
+     - ``80000000``
+     - ``2700001c``
+     - ``74000030``
 
 The decoder takes four shares and an erasure mask. Erasures are the excluded
 channels plus every remote share whose flit was missing, stale or failed its CRC.
@@ -116,6 +131,10 @@ channels plus every remote share whose flit was missing, stale or failed its CRC
      - rebuilds both erased symbols from the other two, with no check left
    * - 3 or 4
      - uncorrectable
+
+The syndrome reported for codeword ``j`` is ``{S2, S1}`` with ``S1 = r(alpha)`` and
+``S2 = r(alpha^2)``, where received symbol ``k`` is the coefficient of ``x^(3-k)`` in
+``r`` and erased symbols are set to zero.
 
 The local share is one of the four inputs with no extra weight, so a channel whose
 own SRAM is corrupted corrects itself. A word with any uncorrectable codeword is

@@ -1,0 +1,209 @@
+Codec
+=====
+
+The codec is two modules. ``ldr_enc`` turns a 64-bit word into its four 32-bit shares
+and is purely combinational. ``ldr_dec`` takes the four released shares of one slot and
+an erasure mask, and returns the word, a status per codeword, the corrected channel and
+the syndromes. Both work on the four codewords of a word in parallel and use constant
+multipliers only. The code and the share layout are those of the specification (section
+"The (4,2) code"), which follows *A Fault-Tolerant Shared Memory System Architecture for
+a Byzantine Resilient Computer* (B. P. Butler, MIT, 1989), section 3.3.
+
+Arithmetic
+----------
+
+Symbols are bytes of GF(2^8) with primitive polynomial x^8 + x^4 + x^3 + x^2 + 1.
+Codeword symbol ``k`` is the coefficient of x^(3-k), so its locator is
+``X_k = alpha^(3-k)``. A codeword satisfies ``c(alpha) = c(alpha^2) = 0``.
+
+``ldr_gf_pkg`` computes every constant at elaboration (``gf_mul``, ``gf_inv`` and the
+generator and pair coefficients) and turns each into an 8x8 bit matrix. In logic a
+constant product is one XOR tree per output bit (``gf_apply``). Nothing searches a table
+at run time.
+
+Encoder
+-------
+
+Symbols 0 and 1 are the message bytes. Symbols 2 and 3 are ``G[k][0]*m0 ^ G[k][1]*m1``
+with constant generator coefficients (``0x1c``, ``0x06`` for symbol 2 and ``0x30``,
+``0x08`` for symbol 3). ``share_o`` selects the share of ``channel_id_i`` from
+``shares_o``. Worked vectors, from galois:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - share 0
+     - share 1
+     - share 2
+     - share 3
+   * - ``0000000000000000``
+     - ``00000000``
+     - ``00000000``
+     - ``00000000``
+     - ``00000000``
+   * - ``ffffffffffffffff``
+     - ``ffffffff``
+     - ``ffffffff``
+     - ``03030303``
+     - ``76767676``
+   * - ``0123456789abcdef``
+     - ``2367abef``
+     - ``014589cd``
+     - ``8523d472``
+     - ``16509adc``
+   * - ``8000000000000001``
+     - ``00000001``
+     - ``80000000``
+     - ``2700001c``
+     - ``74000030``
+
+Decoder pipeline
+----------------
+
+``dec`` is presented in slot X and ``res`` is valid in slot X+2. The registers after
+stage 1 and stage 2 load only when ``tbase.active`` is high, so slack cycles hold the
+pipeline. Stage 3 is combinational from the second register, and the consumer registers
+it. ``valid``, ``kind``, ``tx_slot`` and ``erase`` pass through unchanged. Reset clears
+the two valid registers only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - logic
+   * - 1
+     - erased symbols forced to zero, syndromes ``S1 = r(alpha)`` and ``S2 = r(alpha^2)``
+       (XOR of four constant products), erasure count and mode
+   * - 2
+     - per position ``k`` the test ``S2 == S1 * X_k``, the magnitude ``S1 / X_k``, the
+       two-erasure values ``S1 * a + S2 * b`` for each pair, status and corrected message
+   * - 3
+     - zero the word when any codeword is uncorrectable
+
+Only the message positions need a correction value, because only they reach
+``res.data``. The location test for position ``k`` and the one-erasure rebuild of
+position ``k`` use the same constants, so random mode and erasure mode share stage 2.
+
+Decoding rules
+--------------
+
+The mode comes from the number of erased channels and applies to all four codewords.
+
+.. list-table::
+   :header-rows: 1
+
+   * - erasures
+     - status
+     - rule
+   * - 0
+     - ``CwClean``
+     - ``S1 = S2 = 0``
+   * - 0
+     - ``CwCorrected``
+     - ``S2 = S1 * X_k`` for one ``k`` (``S1`` nonzero), the symbol ``k`` is corrected by
+       ``S1 / X_k`` and ``bad_chan`` is ``k``
+   * - 0
+     - ``CwUncorr``
+     - any other syndrome
+   * - 1 (channel e)
+     - ``CwErased``
+     - ``S2 = S1 * X_e``, the symbol is rebuilt as ``S1 / X_e``
+   * - 1 (channel e)
+     - ``CwUncorr``
+     - otherwise, so any error on one of the three live symbols is flagged
+   * - 2
+     - ``CwErased``
+     - both symbols are rebuilt from the two survivors, with no check left
+   * - 3 or 4
+     - ``CwUncorr``
+     - always
+
+``res.data`` is zero when any codeword is ``CwUncorr``. ``bad_chan`` is zero unless the
+status is ``CwCorrected``. With one erasure and one further error at position ``f`` the
+check term is ``S2 + S1 * X_e = w * X_f * (X_f + X_e)``, which is never zero, so the
+error is always detected. Two further errors can still pass, as for any distance-3 code.
+
+``res.syndrome[j]`` is ``{S2, S1}`` of codeword ``j``, computed with erased symbols set
+to zero. In random mode it is zero for a codeword and names the bad channel through
+``S2 / S1 = X_k``.
+
+Verification
+------------
+
+``dv/scripts/rs_vectors.py`` builds the code with galois
+(``ReedSolomon(255, 253, field=GF(2**8))`` shortened to two message symbols) and writes
+two files under ``dv/tests/cases``. Both are committed, and the first line of each names
+the script.
+
+* ``rs_enc_table.hex`` holds ``T[k][p][v]`` at index ``(k*2+p)*256+v``, so symbol ``k``
+  of a codeword is ``T[k][0][m0] ^ T[k][1][m1]``. Other testbenches use it as their
+  encoder.
+* ``rs_vectors.txt`` holds 260 encoded words and 1,536 decode cases (clean, single
+  errors, double errors, one erasure with and without a further error, two erasures with
+  and without a further error, three erasures) with galois' result and the syndromes.
+  Erased shares in these cases hold random values, which the decoder must ignore.
+
+The testbench (``make test-codec``) checks the encoder against the vectors and against
+the table on 4,096 random words. It then drives the decoder with the galois cases, every
+single-symbol error (four codewords, four channels, error values 1 to 255, with random
+single errors in the other codewords) and every one of the 16 erasure masks on 32 words,
+clean and with one further error on a live symbol. Expected values come from the original
+word, the injected error and the galois table, never from the design. For two erasures
+with a further error the expected word is looked up in a table built from galois'
+encoder. About one cycle in seven is a slack cycle, mostly in runs of up to two with
+an occasional longer stop, and the inputs carry garbage in those cycles. The testbench checks that every
+result appears exactly two slots after its input, that results hold through slack and
+that a reset in mid-stream clears ``valid``.
+
+``rtl/chk/ldr_codec_chk.sv`` is bound into ``ldr_dec``. It carries the inputs two slots
+and rebuilds each codeword from every pair of live symbols through the inverse of a 2x2
+generator submatrix, which does not use the syndromes. It asserts the full decoding rule
+of the table above, the zero word, the pass-through fields, the hold through slack and the
+cleared ``valid`` after reset. The same terms are written as one-expression assertions
+under ``FORMAL`` for the proof flow.
+
+The proofs (``make formal-codec``) run SymbiYosys with smtbmc and bitwuzla in prove mode,
+by k-induction at depth 8, on ``dv/codec/ldr_codec_formal.sv``. The harness allows at
+most two slack cycles in a row and holds the word under test for the whole trace. Three
+tasks are run.
+
+* ``single``: data, error channel and error value (zero included) are free, there is no
+  erasure, and the decoder must return the data with ``CwCorrected`` and the right
+  channel, or ``CwClean``.
+* ``erasure``: one free erased channel with random contents and a free error on a live
+  symbol. Any nonzero error must give ``CwUncorr`` and a zero word, and no error must give
+  ``CwErased`` and the data.
+* ``free``: all four shares and the erasure mask are free, and the checker assertions
+  must hold.
+
+The solver needs several minutes for one codeword and did not finish on all four at once
+within 15 minutes. The proofs therefore leave codeword 0 free and tie the other three to
+zero (parameter ``FreeCodeword``). The four codewords are copies of one generate block,
+and the testbench covers all four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - what was run
+     - result
+   * - ``test-codec``
+     - encoder vectors, 6,640 decode cases with slack and one reset, bound checker on
+     - pass
+   * - ``formal-codec`` ``single``
+     - k-induction, depth 8, codeword 0
+     - pass, about 7 minutes
+   * - ``formal-codec`` ``erasure``
+     - k-induction, depth 8, codeword 0
+     - pass, about 9 minutes
+   * - ``formal-codec`` ``free``
+     - k-induction, depth 8, codeword 0, checker properties
+     - fails, the base case does not get past step 4 within the 20 minute limit
+   * - ``lint-codec``
+     - Verilator ``-Wall`` and slang on the codec with its checker
+     - pass
+
+The ``free`` task is a known issue, so ``formal-codec`` fails until it is cut down. The
+checker properties are exercised in simulation only. Not run: proofs with all four
+codewords free, and timing of the decoder stages in the ASAP7 flow.

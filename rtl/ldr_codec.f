@@ -1,0 +1,3 @@
+rtl/ldr_gf_pkg.sv
+rtl/ldr_enc.sv
+rtl/ldr_dec.sv
