@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Draw one-line RTL mutants into the mutant table, and run them against their tests.
 
-  mutants.py draw UNIT COUNT   add COUNT rows for UNIT (lines drawn with shuf)
+  mutants.py draw UNIT COUNT CONTROL
+                               add COUNT rows for UNIT, CONTROL of them on control
+                               lines (lines drawn with shuf)
   mutants.py run [ID ...]      apply each row to a copy of the tree and run its test
 """
 import hashlib
@@ -68,10 +70,11 @@ def write_table(rows):
 
 
 def mutate(text):
+    code, marker, comment = text.partition("//")
     for pattern, replacement in OPERATORS:
-        new, count = re.subn(pattern, replacement, text, count=1)
-        if count and new != text:
-            return new
+        new, count = re.subn(pattern, replacement, code, count=1)
+        if count and new != code:
+            return new + marker + comment
     return None
 
 
@@ -81,7 +84,8 @@ def candidates(unit):
     pool = {"control": [], "data": []}
     for path in files:
         for number, text in enumerate(path.read_text().splitlines(), start=1):
-            if SKIP.match(text) or mutate(text) is None:
+            # Lint sinks have no observable effect, so a fault there is equivalent.
+            if SKIP.match(text) or "unused" in text or mutate(text) is None:
                 continue
             kind = "control" if CONTROL.search(text) else "data"
             pool[kind].append(f"{path.relative_to(ROOT)}:{number}")
@@ -99,11 +103,11 @@ def shuf(items):
     return [item for item in result.stdout.splitlines() if item]
 
 
-def draw(unit, count):
+def draw(unit, count, control):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     pool = candidates(unit)
-    wanted = {"control": (count + 1) // 2, "data": count // 2}
+    wanted = {"control": control, "data": count - control}
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
     for kind in ("control", "data"):
         picked = 0
@@ -162,8 +166,8 @@ def run(ids):
 
 
 if __name__ == "__main__":
-    if len(sys.argv) >= 4 and sys.argv[1] == "draw":
-        draw(sys.argv[2], int(sys.argv[3]))
+    if len(sys.argv) == 5 and sys.argv[1] == "draw":
+        draw(sys.argv[2], int(sys.argv[3]), int(sys.argv[4]))
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(run(sys.argv[2:]))
     else:
