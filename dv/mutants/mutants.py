@@ -16,6 +16,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+REMOVED = ROOT / "dv" / "mutants" / "removed.tsv"
 SEED_TEXT = b"ladder-ccdl mutant draw"
 HEADER = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
 
@@ -106,6 +107,11 @@ def shuf(items):
 def draw(unit, count, control):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
+    # Rows that left the table because they did not build are never drawn again.
+    if REMOVED.exists():
+        for line in REMOVED.read_text().splitlines()[1:]:
+            fields = line.split("\t")
+            taken.add((fields[1], fields[2]))
     pool = candidates(unit)
     wanted = {"control": control, "data": count - control}
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
