@@ -114,7 +114,9 @@ def draw(unit, count, control):
             taken.add((fields[1], fields[2]))
     pool = candidates(unit)
     wanted = {"control": control, "data": count - control}
-    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    removed_ids = [int(line.split("\t")[0]) for line in REMOVED.read_text().splitlines()[1:]] \
+        if REMOVED.exists() else []
+    next_id = max([int(row["id"]) for row in rows] + removed_ids, default=0) + 1
     for kind in ("control", "data"):
         picked = 0
         for site in shuf(pool[kind]):
