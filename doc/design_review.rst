@@ -24,8 +24,9 @@ written" are planned and will be named here when they land.
        state. Local counters and captures travel in the rotating health record, the
        registers show the four agreed copies, and ``irq_o`` comes only from agreed
        events.
-     - test-top: two-faced share and single CRC error cases, every APB read and
-       ``irq_o`` compared across channels (not yet written)
+     - test-top ``top_fault_two_faced_share`` and ``top_fault_crc`` compare every AXI
+       response across channels; the APB and ``irq_o`` comparison is not yet written,
+       because the register file is not built
    * - 2
      - A byte store to a word starts an RMW. A full store to the same word that follows
        is queued at once, and the older RMW merge lands after it and overwrites it in
@@ -33,16 +34,14 @@ written" are planned and will be named here when they land.
      - critical
      - Every written word, full or partial, waits for an RMW in flight to the same
        word, so one word's writes enter the queue in AXI order. B leaves in AW order.
-     - model write_path; test-top: finding 2 ordering cases with the same and
-       different IDs (not yet written)
+     - model write_path; test-axi ``axi_order``; test-top ``top_order``
    * - 3
      - An INCR read of 64 beats needs more credits than the R buffer holds, so ARREADY
        never rises and all four channels hang.
      - major
      - An error burst takes one credit. Its first beat runs through the pipeline and the
        R stage generates the rest, with ARREADY low until they have left.
-     - test-top: ARLEN 63 and 255, WRAP, FIXED and 4 KiB crossings, each followed by a
-       normal read at the constant latency (not yet written)
+     - test-axi ``axi_long``; test-top ``top_illegal_bursts``
    * - 4
      - The restart edge resets only the clusters. The running channels still hold read
        beats, half-received write bursts, stream words and register settings that the
@@ -52,14 +51,14 @@ written" are planned and will be named here when they land.
        channels, and ``cluster_rst_o`` is released on a later edge after the pipelines
        drain.
      - test-top: restart during a read burst and during a half-sent write burst, with an
-       access in the first cycle after release (not yet written)
+       access in the first cycle after release (not yet written, restart not built)
    * - 5
      - A read accepted near the end of a frame is promised a slot of the next frame,
        which a schedule setting committed at that frame edge turns into a command slot.
      - minor
      - Schedule settings take effect at the second frame edge after the write.
-     - test-top: scrub and rebuild rates rewritten near a frame end with reads in
-       flight (not yet written)
+     - test-xsched (rebuild rate written in the last slots of a frame); test-top with
+       reads in flight not yet written, because the register file is not built
    * - 6
      - The elastic buffer read relies on timing. A link reset, or a faulty sender timing
        its writes onto the reading edge, makes a fault-free channel sample a metastable
@@ -68,8 +67,8 @@ written" are planned and will be named here when they land.
      - An entry is released only when a Gray-coded written count, through the
        synchronizer wrapper, shows it written. Writes near the synchronized release slot
        are refused, and a link reset never touches an entry in use.
-     - test-top: link resets at random phases and a sender shifted onto the release
-       edge, with the written-count assertion (not yet written)
+     - test-link (receive resets at random phases, release at both skew extremes, the
+       written-count assertion); test-top ``top_rx_reset``
    * - 7
      - With one channel excluded, a second channel resets and comes back with an empty
        exclusion mask. It counts the excluded channel's bad share, returns errors where
@@ -79,7 +78,8 @@ written" are planned and will be named here when they land.
        adopts what two others agree on before it votes, and a channel whose mask
        disagrees is accused.
      - model membership; test-top: exclude one channel, reset and rejoin a second, then
-       read and rebuild, and rejoin_adopt_on_command_edge (not yet written)
+       read and rebuild, and rejoin_adopt_on_command_edge (not yet written, fault
+       policy not built)
    * - 8
      - Three channels slow and one fast by 100 ppm, with a stretch rule of ±1 and no
        dead band: the median the group follows drifts and the spread passes 3 cycles
@@ -87,8 +87,8 @@ written" are planned and will be named here when they land.
      - critical
      - The measurement is ceil(t) and the rule has a two-code dead band (stretch at +2
        or more, shrink at -1 or less).
-     - formal-frame skew proof at a reduced frame length; test-top: ±100 ppm sweep with
-       a two-faced channel (not yet written)
+     - formal-frame; test-frame ppm sweeps; test-top ``top_skew_two_faced`` and
+       ``top_skew_early_late``
    * - 9
      - The latency budget counted one slot twice and left out drift within a frame, so
        a late channel's share was erased on every beat. With a second bad share, some
@@ -96,8 +96,8 @@ written" are planned and will be named here when they land.
      - critical
      - D = 22, ``ReadLatency`` = 31, an R buffer of at least 47 beats and one slot of
        margin. No stage may be added to the read path.
-     - formal latency proof; test-top: worst allowed skew with a corrupted share
-       elsewhere (not yet written)
+     - formal-axi latency proof; test-top ``top_fault_skew_share`` and the latency
+       check in every top-level test
    * - 10
      - At power-up a two-faced channel shows two fault-free channels edges half a frame
        apart. One midpoint step a frame takes 11 frames or more, and unlocked channels
@@ -106,15 +106,16 @@ written" are planned and will be named here when they land.
      - Unlocked channels send beacons every 256 cycles with the sub-frame index, the
        midpoint step runs on every beacon round, and coarse mode ends on a trimmed test
        the faulty channel cannot hold open.
-     - test-top: initial synchronization from random phases, fault-free, with a silent
-       channel and with a two-faced channel (not yet written)
+     - test-frame; test-top ``top_sync_clean``, ``top_sync_silent`` and
+       ``top_sync_two_faced``
    * - 11
      - At power-up each fault-free channel first takes the edge a two-faced channel
        shows it, then that channel shows each one its own edge. The midpoint rule
        leaves the fault-free channels a third of a frame apart for good.
      - critical
-     - Threshold start with announcements, which the frame clock is being built with.
-     - test-frame; test-top: initial synchronization cases (not yet written)
+     - Threshold start with announcements, then coarse rounds on offsets that include
+       the frame number (:doc:`units/frame`).
+     - test-frame (the exact case); test-top ``top_sync_two_faced``
    * - 12
      - A scrub or rebuild read decodes a word as uncorrectable, gets zero data and
        writes it back, so a flagged word becomes silently wrong data.
@@ -138,8 +139,9 @@ written" are planned and will be named here when they land.
      - critical
      - Every core reset writes zero shares into every word before the cluster leaves
        reset (in ``ldr_share``).
-     - test-share; test-top: partial write to a never-written word with a faulty
-       channel (not yet written)
+     - test-share (every word reads zero after reset); test-top
+       ``top_fresh_byte_write`` (no faulty channel); the case with a faulty channel is
+       not yet written
    * - 15
      - With one channel dead at power-up, each channel counts its start watchdog from
        its own reset, so the clusters are released on different frames.

@@ -12,7 +12,7 @@ The receive half runs on ``rx_clk_i`` with ``rx_rst_ni``. Everything else, inclu
 the read side of the buffer, runs on ``clk_i`` with ``rst_ni``. Signals cross between
 the two only through ``ldr_sync_bit`` and ``ldr_sync_gray``, plus two data paths that
 are held stable while a synchronized count or toggle announces them. Those two paths
-are the timing exceptions in ``syn/ldr_link_cdc.sdc``.
+are the timing exceptions in the block constraints (``syn/constraint.sdc``).
 
 .. list-table:: Files
    :header-rows: 1

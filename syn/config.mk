@@ -1,0 +1,32 @@
+export DESIGN_NAME = ldr_top
+export DESIGN_NICKNAME = ldr_top
+export PLATFORM = asap7
+
+LDR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+LDR_WORDS_LOG2 ?= 19
+
+# RTL files in file-list order: package and interfaces, the unit lists, then the top
+LDR_HEAD := $(filter-out rtl/ldr_top.sv,$(shell grep -v '^-f' $(LDR_ROOT)/rtl/ldr.f))
+LDR_UNITS := $(shell cd $(LDR_ROOT) && cat $$(sed -n 's/^-f //p' rtl/ldr_units.f))
+export VERILOG_FILES = $(addprefix $(LDR_ROOT)/,$(LDR_HEAD) $(LDR_UNITS) rtl/ldr_top.sv)
+export VERILOG_DEFINES = -D LDR_ASAP7
+export VERILOG_TOP_PARAMS = WordsLog2 $(LDR_WORDS_LOG2)
+export SDC_FILE = $(LDR_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# share macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.55
