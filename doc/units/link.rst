@@ -329,11 +329,20 @@ register state (``+verilator+rand+reset+2``) with fixed seeds and assertions on.
    * - ``margin_ahead``, ``margin_behind``
      - skew of -3.82 and +3.82 cycles, three PHY phases, release delay swept down and up
        from 22; D = 22 must release every slot
+   * - ``marker_gap``
+     - one data flit per frame, 8 down to 1 slots after the marker, turned into a
+       marker or beacon with a good control CRC. Each must give one ``crc_error`` pulse
+       and an erasure of its own slot, with one arrival per frame and every other slot
+       released
    * - ``make formal-link``
      - unbounded proof (abc pdr) on the receive half: positions step by at most one, a
        write goes to the next position and respects the guard, the written count and
        failure count change one Gray bit at a time, the hold register changes only with
        the toggle, and the aligner state is legal
+
+The ``marker_gap`` run covers the spacing rule of the delineation. A marker-like flit
+that got past it would restart the slot count, and a spurious beacon would re-tag the
+slots after it, so that they are released with ``rd_ok`` and the wrong data.
 
 The bound checker asserts that a release is covered by the written count, that every
 such entry was written at least 1.5 core periods earlier, that the written count and

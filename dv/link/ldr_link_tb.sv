@@ -389,6 +389,78 @@ module ldr_link_tb;
     end
   endtask
 
+  // MARKER GAP SCENARIO
+  // The flip turns a data flit a few slots after the marker into a control flit with a
+  // good CRC. The receiver must refuse it as a failed flit, because MarkerGap receive
+  // cycles have not passed since the real marker.
+  task automatic run_marker_gap();
+    int unsigned arrivals_before;
+    int unsigned frame_before;
+    int unsigned frames;
+    int unsigned flips;
+    int unsigned frame;
+    longint unsigned key;
+    ctrl_payload_t fake;
+    logic [FlitW-1:0] sent_flit;
+    logic [FlitW-1:0] fake_flit;
+
+    start(100.0, -100.0, 0.43, 0);
+    wait_frames(RecoverFrames);
+    do wait_cycles(0, 1); while (u_node0.slot != FrameSlots / 2);
+    clear_counts();
+    set_strict(1'b1);
+    arrivals_before = u_node1.arrive_count;
+    frame_before = u_node0.frame;
+
+    // one spurious marker or beacon per frame, MarkerGap down to 1 slot after the marker
+    for (int gap = ldr_link_pkg::MarkerGap; gap >= 1; gap--) begin
+      // the flit entering the PHY window during slot 11 + gap is that of slot gap
+      do wait_cycles(0, 1); while (u_node0.slot != 11 + gap);
+      frame = u_node0.frame;
+      key = slot_key(0, frame, gap);
+      if (!sent.exists(key)) $fatal(1, "frame %0d slot %0d was not logged", frame, gap);
+      sent_flit = make_flit(sent[key], 1'b0);
+      fake = '{
+          kind: (gap % 2 == 1) ? CtrlMarker : CtrlBeacon,
+          frame: FrameNumW'(frame),
+          state: 4'(1),
+          subframe: SubframeW'(gap % 2 == 0)
+      };
+      fake_flit = make_flit(fake, 1'b1);
+
+      flips = u_phy0.flips_done;
+      u_phy0.flip_bits(sent_flit ^ fake_flit);
+      wait (u_phy0.flips_done != flips);
+      if (u_phy0.last_fault_flit !== sent_flit) begin
+        $fatal(1, "gap %0d: flip landed on %h, expected slot %0d flit %h", gap,
+               u_phy0.last_fault_flit, gap, sent_flit);
+      end
+      crc_fail[key] = 1'b1;
+      wait_frames(1);
+    end
+
+    do wait_cycles(0, 1); while (u_node0.slot != FrameSlots / 2);
+    wait_frames(1);
+    frames = u_node0.frame - frame_before;
+    check_counts("marker gap");
+
+    // every spurious flit is one failure and one erasure, and only real markers arrive
+    if (crc_pulses[1] != ldr_link_pkg::MarkerGap ||
+        crc_fail_seen[1] != ldr_link_pkg::MarkerGap) begin
+      $fatal(1, "%0d crc_error pulses and %0d erasures for %0d spurious markers", crc_pulses[1],
+             crc_fail_seen[1], ldr_link_pkg::MarkerGap);
+    end
+    if (u_node1.arrive_count - arrivals_before != frames) begin
+      $fatal(1, "%0d marker arrivals for %0d frames sent", u_node1.arrive_count - arrivals_before,
+             frames);
+    end
+    if (released_ok[1] == 0 || released_ok[0] == 0) begin
+      $fatal(1, "no slot released during the marker gap run");
+    end
+    $display("RESULT spurious markers refused: %0d, marker arrivals %0d over %0d frames",
+             crc_fail_seen[1], u_node1.arrive_count - arrivals_before, frames);
+  endtask
+
   // MARGIN SCENARIO
   // The receiver (node 1) releases at delays other than ReleaseDelay to find the range
   // that still delivers every slot, with its frame skewed by the given amount.
@@ -498,6 +570,7 @@ module ldr_link_tb;
       "margin_ahead": run_margin(-3.82);
       "margin_behind": run_margin(3.82);
       "latency": run_latency();
+      "marker_gap": run_marker_gap();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 

@@ -22,6 +22,7 @@ test-link: $(LINK_BUILD)/Vldr_link_tb
 	$(LINK_RUN) +verilator+seed+12 +scenario=latency
 	$(LINK_RUN) +verilator+seed+13 +scenario=margin_ahead
 	$(LINK_RUN) +verilator+seed+14 +scenario=margin_behind
+	$(LINK_RUN) +verilator+seed+15 +scenario=marker_gap
 
 lint-link:
 	$(VLINT) --top-module ldr_link_lint $(LINK_RTL) dv/link/ldr_link_lint.sv
