@@ -165,7 +165,8 @@ module ldr_top
 
   assign cluster_ce_o = tbase.active;
 
-  // Cluster reset is registered so that it is asserted from the first reset cycle.
+  // The reset input is ORed in so that the cluster reset is asserted from the first reset
+  // cycle, before the register has seen it.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cluster_rst_q <= 1'b1;
@@ -174,7 +175,7 @@ module ldr_top
     end
   end
 
-  assign cluster_rst_o = cluster_rst_q;
+  assign cluster_rst_o = cluster_rst_q | ~rst_ni;
 
   // SLOT SCHEDULE AND EXCHANGE
   ldr_xsched #(

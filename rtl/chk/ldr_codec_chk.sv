@@ -290,10 +290,10 @@ module ldr_codec_chk
   // verilog_format: off
   a_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(rst_ni) && !$past(active) |-> $stable(res_stable));
+    rst_ni && $past(rst_ni) && !$past(active) |-> $stable(res_stable));
   // verilog_format: on
   a_reset_valid :
-  assert property (@(posedge clk_i) $past(!rst_ni) |-> !res_valid);
+  assert property (@(posedge clk_i) !rst_ni |=> !res_valid);
 `endif
 
 endmodule
