@@ -273,9 +273,25 @@ checker ``ldr_frame_chk`` checks the time base and recomputes the median rule ev
    * - skew model of the proof, 200,000 frames of random drift, synchronizer and faulty codes
      - model
      - largest spread 3.000 cycles, ``skew_bound`` never fired
+   * - edge records, one frame clock with scripted arrivals: coarse beacons from sub-frames 0
+       and the last, running markers 3 cycles apart, a record four frames old
+     - 512 and 4,096
+     - joined on the edge of the newer record, locked at the next frame edge after a running
+       pair, stayed in announce with the old record
    * - 16 further seeds of each 512-cycle scenario (run by hand, not in the target)
      - 512
      - all passed, synchronization at most 5.9 frames, spread at most 1.9 cycles
+
+In the four-channel runs a late joiner can also join on two markers that arrive in the
+same cycle, so those runs do not show whether a record stays valid. The directed testbench ``ldr_frame_rec_tb``
+therefore drives one frame clock from a script. A listening channel receives a coarse
+beacon with sub-frame index 0 and, most of a frame later, one from the last sub-frame whose
+edge is 2 cycles later. It must take the frame number and the later edge, so that every
+beacon it sends afterwards lies on that edge. A pair of running markers 3 cycles apart must
+be followed into locked mode at the next frame edge. The expiry case sends a second beacon
+exactly four frames after the first, with the same frame number, so that the record time
+stamps (``FrameW + 2`` bits) coincide. The first record has expired and the channel must
+stay in announce.
 
 The skew proof (``make formal-frame``) is a frame-level model of three fault-free clocks
 around the ``ldr_frame_slack`` of the RTL. Edges are kept in sixteenths of a cycle

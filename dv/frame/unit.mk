@@ -4,13 +4,14 @@ FRAME_RTL := rtl/ldr_pkg.sv rtl/ldr_time_if.sv rtl/ldr_cfg_if.sv rtl/ldr_marker_
              -f rtl/ldr_frame.f rtl/chk/ldr_frame_chk.sv
 FRAME_TBFLAGS := --binary --timing --assert --timescale 1ns/1fs -Wall -Wno-fatal \
                  -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL --x-assign unique --x-initial unique \
-                 -O2 -j 0 --top-module ldr_frame_tb
+                 -O2 -j 0
 FRAME_RUN := +verilator+rand+reset+2
 
 # scenario:seed pairs run at 512 cycles a frame, then the 4,096-cycle runs
 FRAME_CASES_512 := clean:1 clean:2 clean:3 clean:4 silent:5 silent:6 twofaced:7 twofaced:8 \
                    spread:9 circle:10 skewed:11 latejoin:12 latejoin_twofaced:13
 FRAME_CASES_4096 := circle:21 twofaced:22
+FRAME_REC_CASES := record_hold record_markers record_expire
 
 .PHONY: test-frame formal-frame lint-frame
 TESTS += test-frame
@@ -34,8 +35,16 @@ $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb: \
     $(FRAME_DIR)/f%/Vldr_frame_tb: rtl/ldr_frame.f $(wildcard rtl/ldr_frame*.sv) \
     rtl/chk/ldr_frame_chk.sv dv/frame/ldr_frame_tb.sv
 	@mkdir -p $(@D)
-	$(VERILATOR) $(FRAME_TBFLAGS) -GFrameCycles=$* -Mdir $(@D) $(FRAME_RTL) \
-	    dv/frame/ldr_frame_tb.sv > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+	$(VERILATOR) $(FRAME_TBFLAGS) --top-module ldr_frame_tb -GFrameCycles=$* -Mdir $(@D) \
+	    $(FRAME_RTL) dv/frame/ldr_frame_tb.sv > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+$(FRAME_DIR)/rec512/Vldr_frame_rec_tb $(FRAME_DIR)/rec4096/Vldr_frame_rec_tb: \
+    $(FRAME_DIR)/rec%/Vldr_frame_rec_tb: rtl/ldr_frame.f $(wildcard rtl/ldr_frame*.sv) \
+    rtl/chk/ldr_frame_chk.sv dv/frame/ldr_frame_rec_tb.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(FRAME_TBFLAGS) --top-module ldr_frame_rec_tb -GFrameCycles=$* -Mdir $(@D) \
+	    $(FRAME_RTL) dv/frame/ldr_frame_rec_tb.sv > $(@D)/build.log 2>&1 \
+	    || (cat $(@D)/build.log; exit 1)
 
 $(FRAME_DIR)/skew/Vldr_frame_skew_tb: rtl/ldr_frame_pkg.sv rtl/ldr_frame_slack.sv \
     dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_tb.sv
@@ -46,8 +55,12 @@ $(FRAME_DIR)/skew/Vldr_frame_skew_tb: rtl/ldr_frame_pkg.sv rtl/ldr_frame_slack.s
 	    > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 test-frame: $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb \
+    $(FRAME_DIR)/rec512/Vldr_frame_rec_tb $(FRAME_DIR)/rec4096/Vldr_frame_rec_tb \
     $(FRAME_DIR)/skew/Vldr_frame_skew_tb
 	@set -eo pipefail; $(FRAME_DIR)/skew/Vldr_frame_skew_tb | grep -v '^- '
+	@set -eo pipefail; for f in 512 4096; do for c in $(FRAME_REC_CASES); do \
+	  $(FRAME_DIR)/rec$$f/Vldr_frame_rec_tb $(FRAME_RUN) +scenario=$$c | grep -v '^- '; \
+	done; done
 	@set -eo pipefail; for c in $(FRAME_CASES_512); do \
 	  $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} \
 	    +scenario=$${c%:*} +seed=$${c#*:} | grep -v '^- '; done
