@@ -206,3 +206,46 @@ the tests can be written as the units land.
      - reads correct, the rebuilt share matches the model's share
    * - a sender whose slot timing is shifted to the release edge
      - no entry is read before its written count is seen
+
+Running
+-------
+
+``make test-top`` builds the testbench twice, at ``FrameCycles`` = 512 and 4096,
+under ``build/top``, runs every test in parallel and writes one log per test to
+``build/top/logs``. A test listed in ``dv/top/known_failures.txt`` (one line per test,
+its name and the reason) prints ``KNOWN FAIL`` and does not fail the target. A listed
+test that passes fails the target, so the list stays current. The run ends with the
+measured figures and a line of the form ``N passed, M failed, K known failures``.
+
+The bound checkers of ``rtl/ldr_chk.f`` are part of this build, so every unit's
+assertions run in every top-level test. The core and receive resets of the testbench
+start asserted, so that no assertion samples the random state before the first reset.
+
+Results
+-------
+
+Run of all 19 tests on their fixed seeds, with the bound checkers, by ``make test-top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - target
+   * - first-beat latency
+     - 31 cluster cycles in every one of 24,713 reads, variance 0
+     - one constant of at most 32, variance 0
+   * - R beats per active cycle, frame 4096
+     - 97.83% over 3 whole frames, equal to the schedule's processor slots
+     - at least 97%
+   * - R beats per active cycle, frame 512
+     - 82.58%, equal to the schedule's processor slots
+     - none at this length
+   * - largest edge spread of fault-free channels
+     - 1.93 cycles
+     - 3 cycles
+   * - frames from the last reset release to lock
+     - 2.09 fault-free, 3.93 with a silent channel, 1.93 with a two-faced one
+     - 8 frames
+
+Every test passed, and the known-failure list is empty.

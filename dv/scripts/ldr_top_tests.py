@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+"""Run the four-channel top-level tests, apply the known-failure list, print the figures."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+# name, frame length of the build, seed, wall-clock limit in seconds
+TESTS = [
+    ("top_rw_basic", 512, 1, 900),
+    ("top_fresh_byte_write", 512, 2, 900),
+    ("top_rw_random", 512, 3, 900),
+    ("top_order", 512, 4, 900),
+    ("top_illegal_bursts", 512, 5, 900),
+    ("top_burst_split", 512, 6, 900),
+    ("top_fault_crc", 512, 7, 900),
+    ("top_fault_two_faced_share", 512, 8, 900),
+    ("top_fault_share", 512, 9, 900),
+    ("top_fault_skew_share", 512, 10, 900),
+    ("top_rx_reset", 512, 11, 900),
+    ("top_core_reset", 512, 12, 900),
+    ("top_sync_clean", 512, 13, 900),
+    ("top_sync_silent", 512, 14, 900),
+    ("top_sync_two_faced", 512, 15, 900),
+    ("top_skew_two_faced", 512, 16, 900),
+    ("top_skew_early_late", 512, 17, 900),
+    ("top_throughput", 512, 18, 900),
+    ("top_throughput_full", 4096, 19, 900),
+]
+
+SIM_ARGS = ["+verilator+rand+reset+2"]
+
+
+def load_known(path):
+    known = {}
+    if not os.path.exists(path):
+        return known
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name.rstrip(":")] = reason.strip()
+    return known
+
+
+def run_one(build, name, frame, seed, limit):
+    binary = os.path.join(build, f"frame{frame}", "ldr_tb_top")
+    test = "top_throughput" if name == "top_throughput_full" else name
+    log_path = os.path.join(build, "logs", f"{name}.log")
+    args = [binary, f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}"] + SIM_ARGS
+    start = time.time()
+    try:
+        result = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=limit,
+                                check=False, text=True, errors="replace")
+        output = result.stdout
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or "") if isinstance(expired.stdout, str) else ""
+        output += f"\ntime-out after {limit} s\n"
+        code = -1
+    except OSError as error:
+        output = f"cannot run {binary}: {error}\n"
+        code = -1
+    with open(log_path, "w", encoding="utf-8") as handle:
+        handle.write(output)
+    passed = code == 0 and f"PASS {test}" in output
+    metrics = {}
+    for match in re.finditer(r"^METRIC (\S+) (\S+)$", output, re.M):
+        metrics[match.group(1)] = float(match.group(2))
+    reason = ""
+    if not passed:
+        errors = [line for line in output.splitlines() if "ERROR" in line or "Fatal" in line or "time-out" in line]
+        reason = errors[0].strip() if errors else f"exit code {code}"
+    return name, frame, passed, reason, metrics, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--only", nargs="*")
+    options = parser.parse_args()
+
+    os.makedirs(os.path.join(options.build, "logs"), exist_ok=True)
+    known = load_known(options.known)
+    selected = [t for t in TESTS if not options.only or t[0] in options.only]
+    for name in known:
+        if name not in [t[0] for t in TESTS]:
+            print(f"known-failure list names no test {name}")
+            return 1
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        futures = [pool.submit(run_one, options.build, *t) for t in selected]
+        for future in concurrent.futures.as_completed(futures):
+            results.append(future.result())
+    order = [t[0] for t in TESTS]
+    results.sort(key=lambda r: order.index(r[0]))
+
+    passed = failed = known_failed = 0
+    for name, _, ok, reason, _, seconds in results:
+        if ok and name in known:
+            print(f"UNEXPECTED PASS {name}")
+            failed += 1
+        elif ok:
+            print(f"PASS {name} ({seconds:.0f} s)")
+            passed += 1
+        elif name in known:
+            print(f"KNOWN FAIL {name}: {known[name]}")
+            known_failed += 1
+        else:
+            print(f"FAIL {name}: {reason}")
+            failed += 1
+
+    # FIGURES
+    latency_min = [r[4]["latency_min"] for r in results if "latency_min" in r[4]]
+    latency_max = [r[4]["latency_max"] for r in results if "latency_max" in r[4]]
+    latency_n = sum(r[4].get("latency_count", 0) for r in results)
+    variance = max([r[4]["latency_variance"] for r in results if "latency_variance" in r[4]], default=None)
+    print("Measured figures")
+    if latency_n:
+        print(f"  first-beat latency: {min(latency_min):.0f} to {max(latency_max):.0f} cluster cycles over "
+              f"{latency_n:.0f} reads, largest per-test variance {variance:.6f} (target 31, variance 0)")
+    else:
+        print("  first-beat latency: not measured")
+    for name, frame, _, _, metrics, _ in results:
+        if "throughput" in metrics:
+            print(f"  throughput ({name}, frame {frame}): {100 * metrics['throughput']:.2f}% of active cycles "
+                  f"over {metrics.get('throughput_frames', 0):.0f} frames, schedule allows "
+                  f"{100 * metrics.get('throughput_schedule', 0):.2f}% (target 97% at frame 4096)")
+    spreads = [(r[0], r[4]["edge_spread"]) for r in results if "edge_spread" in r[4]]
+    if spreads:
+        worst = max(spreads, key=lambda s: s[1])
+        print(f"  largest edge spread of fault-free channels: {worst[1]:.3f} cycles in {worst[0]} (target 3)")
+    else:
+        print("  edge spread: not measured")
+    for name, _, _, _, metrics, _ in results:
+        if "frames_to_sync" in metrics:
+            print(f"  frames to sync ({name}): {metrics['frames_to_sync']:.2f} (target 8)")
+
+    print(f"{passed} passed, {failed} failed, {known_failed} known failures")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
