@@ -56,7 +56,7 @@ The design is specified in `doc/specification.rst`, and the ports in
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make ci
+make -j4 ci
 ```
 
 It runs `lint` (Verilator `-Wall` and slang on the simulation build and on the
@@ -80,7 +80,10 @@ vectors in `dv/tests/cases/`.
 | scrub coverage | every word within 34 million cycles | not measured, the scrubber is not built | |
 | marker arrival delay of an aligned link | | 17 cycles (18 at some clock phases) | `test-link` |
 | release margin at the worst frame skew | | 1 slot | `test-link` |
+| one-line RTL mutants killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `mutants` |
 | full-size synthesis | | 127,912 cells including 256 macros, 875,841 um2 | `synth` |
+
+A full `.ci/run` took 20 minutes on an 8-core machine.
 
 ## Known issues
 
