@@ -45,7 +45,7 @@ clean:
 
 # SYNTHESIS AND LAYOUT
 # synth runs the OpenROAD flow's synthesis at full size. pnr takes the block to a routed
-# layout at a reduced word count (LDR_WORDS_LOG2=13, two macros per bank).
+# layout at a reduced word count (LDR_WORDS_LOG2=13, one macro per bank).
 FLOW_HOME ?= /opt/orfs/flow
 FLOW_RUN = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(BUILD)/flow/$(1) FLOW_VARIANT=$(1) NUM_CORES=$$(nproc) TMPDIR=/tmp

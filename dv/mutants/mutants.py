@@ -64,6 +64,12 @@ def read_table():
     return rows
 
 
+def read_removed():
+    if not REMOVED.exists():
+        return []
+    return [line.split("\t") for line in REMOVED.read_text().splitlines()[1:] if line.strip()]
+
+
 def write_table(rows):
     lines = ["\t".join(HEADER)]
     lines += ["\t".join(row[h] for h in HEADER) for row in rows]
@@ -106,17 +112,14 @@ def shuf(items):
 
 def draw(unit, count, control):
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
     # Rows that left the table because they did not build are never drawn again.
-    if REMOVED.exists():
-        for line in REMOVED.read_text().splitlines()[1:]:
-            fields = line.split("\t")
-            taken.add((fields[1], fields[2]))
+    removed = read_removed()
+    taken = {(row["file"], row["line"]) for row in rows}
+    taken |= {(fields[1], fields[2]) for fields in removed}
     pool = candidates(unit)
     wanted = {"control": control, "data": count - control}
-    removed_ids = [int(line.split("\t")[0]) for line in REMOVED.read_text().splitlines()[1:]] \
-        if REMOVED.exists() else []
-    next_id = max([int(row["id"]) for row in rows] + removed_ids, default=0) + 1
+    ids = [int(row["id"]) for row in rows] + [int(fields[0]) for fields in removed]
+    next_id = max(ids, default=0) + 1
     for kind in ("control", "data"):
         picked = 0
         for site in shuf(pool[kind]):
