@@ -59,8 +59,8 @@ A reset must be held for at least 16 cycles of its clock.
   ready and valid output of the AXI target within one cycle, sends zero flits on the
   links and clears all frame state. After it ends the channel zeroes its share array,
   resynchronizes to the running channels (late join) and keeps ``cluster_rst_o`` high.
-  Until the restart command exists (not built), a channel that joins a running
-  system keeps its cluster in reset.
+  A channel that joins a running system keeps its cluster in reset until a restart
+  command executes.
 * A link receive reset alone clears that link's alignment, slot count and receive
   pointers. The other links and the core are unaffected. That link's shares are
   erasures until it re-aligns and sees a marker, so reads keep their value and
@@ -85,13 +85,13 @@ Cluster
      - cluster reset, active high, released on a frame edge
    * - ``irq_req_i[7:0]``
      - in
-     - interrupt requests of the cluster (command phase not built, ignored)
+     - interrupt requests of the cluster, sampled in slot 0 of every frame
    * - ``irq_agreed_o[7:0]``
      - out
-     - agreed interrupt requests (not built, held low)
+     - agreed interrupt requests, loaded at the delivery slot of every frame
    * - ``irq_o``
      - out
-     - register-file interrupt (not built, held low)
+     - interrupt status ANDed with its enable, any bit
 
 A handshake on any cluster-facing port (AXI, APB, streams) completes only in a cycle
 with ``cluster_ce_o`` high. The cluster is clocked through ``cluster_ce_o``, so in the
@@ -99,9 +99,12 @@ rest of this page a cycle means such a cluster cycle. Every fault-free channel s
 the same number of cluster cycles in every frame, so identical request streams give
 identical responses on identical cluster cycles.
 
-``cluster_rst_o`` falls on the first frame edge whose frame number is a multiple of 4
-after the channel has synchronized and zeroed its share array. It then stays low
-until the next core reset.
+``cluster_rst_o`` is high from the first cycle of a core reset. It falls on the frame
+edge chosen by the power-up start (all four channels locked, or three locked and the
+start watchdog expired), or, for a channel that joined a running system, at the release
+edge of the next restart. A restart raises it in every channel at one edge and releases
+it ``RestartHoldFrames`` (18) frames later. These rules are given in
+:doc:`specification`, with the command phase, the streams and the interrupts.
 
 AXI4 target
 -----------
@@ -192,8 +195,34 @@ in reset.
 Streams
 -------
 
-The input and output streams belong to the command phase, which is not built yet.
-``s_axis_tready_o`` and ``m_axis_tvalid_o`` are held low.
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``s_axis_tdata_i[63:0]``, ``tkeep_i[7:0]``, ``tlast_i``, ``tvalid_i``
+     - in
+     - this channel's single-source input
+   * - ``s_axis_tready_o``
+     - out
+     - high in an active cycle while the cluster runs and the two-word input buffer
+       has room
+   * - ``m_axis_tdata_o[63:0]``, ``tkeep_o[7:0]``, ``tlast_o``
+     - out
+     - agreed word, keep and last as the source sent them
+   * - ``m_axis_tid_o[1:0]``
+     - out
+     - source channel of the word
+   * - ``m_axis_tvalid_o``, ``m_axis_tready_i``
+     - out, in
+     - handshake of the 16-word output FIFO
+
+A word accepted on ``s_axis`` in channel ``k`` is sent in ``k``'s record of the next
+frame whose slot 0 finds room for a whole frame's delivery in the output FIFO, and it
+appears on ``m_axis`` of every fault-free channel, from the delivery slot of that frame
+and on the same cluster cycle in each. Words leave in the order source 0 to 3, word 0
+before word 1. The flow control and the drop rule are given in :doc:`specification`.
 
 Links
 -----

@@ -30,6 +30,10 @@ The ports, their timing and the outcome of colliding requests are specified in
    units/link
    units/xsched
    units/frame
+   units/scx
+   units/fault
+   units/scrub
+   units/regs
    test_plan
 
 Channels and links
@@ -293,32 +297,324 @@ The write-path model (:doc:`models`) fixed these further rules:
 * Processor slots are shared by read beats and RMW reads in request order, so neither
   can starve the other.
 
-Faults, exclusion and reintegration
------------------------------------
+Frame-edge updates
+------------------
 
-Fault capture, the command phase, the scrubber and the register file are not built
-yet. The rules below bind them when they are, and the membership model in
-:doc:`models` checks them.
+Fault state, committed configuration and the cluster reset change only at frame edges.
+Such a register is loaded in the active cycle of the last slot of a frame and holds its
+new value from the next cycle, through the slack cycles and the whole next frame. An
+event of the edge (restart, rebuild start, the events reported to the registers) is one
+active cycle long, in slot 0 of the new frame. Decisions at an edge use only the agreed
+records delivered in the frame that ends there, and state computed from those, so every
+fault-free channel makes the same decision at the same edge.
 
-* Everything the cluster can read or be interrupted by is agreed data or
-  lockstep-identical state.
-* A channel leaving reset does not vote until it has adopted the exclusion mask,
-  decoder mode and rebuild state that two running channels agree on.
-* A command executes on a strict majority of the channels enabled in the executing
-  channel's mask, at once on unanimity or after the watchdog otherwise. At a frame
-  edge the order is: command, exclusion by accusation, rebuild progress, cluster
-  reset release.
-* From the exclusion frame edge every channel ignores the excluded channel's interrupt
-  requests and stream words, and interrupts have an enable per source and request.
-* At the restart edge every cluster-readable status register, counter and agreed
-  report copy is cleared in all four channels, and the cluster reset is held until one
-  full report rotation has been received.
-* A rebuild pass includes its target only if the agreed reports show no uncorrectable
-  word in the pass. Otherwise the target stays erased and the addresses are reported,
-  so software can rewrite them and repeat the pass.
-* The start watchdog counts from the frame edge after the agreed health words first
-  show a majority locked, and clears when they stop showing one, so every channel
-  releases its cluster on the same frame.
+Command phase and source-congruent exchange
+-------------------------------------------
+
+Every frame each channel sends a single-source record of ``RecordWords`` (8) payload
+words, 256 bits. The record is built in the active cycle of slot 0 and sent unchanged in
+round 1. Its layout is ``ldr_pkg::record_t``, word ``w`` being bits ``32w+31 .. 32w``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0, 1
+     - 63..0
+     - stream word 0 (``data0``)
+   * - 2, 3
+     - 127..64
+     - stream word 1 (``data1``)
+   * - 4
+     - 131..128
+     - ``valid0``, ``last0``, ``valid1``, ``last1`` from bit 128 up
+   * - 4
+     - 139..132, 147..140
+     - ``keep0``, ``keep1``
+   * - 4
+     - 155..148
+     - ``irq``, the value of ``irq_req_i`` in slot 0
+   * - 4
+     - 159..156
+     - zero
+   * - 5
+     - 191..160
+     - command word (``cmd_word_t``)
+   * - 6
+     - 223..192
+     - health word (``health_t``)
+   * - 7
+     - 255..224
+     - report slice ``n mod 16`` of frame ``n``
+
+The default record is all zeros. It stands for a source that sends nothing, is not
+locked and has no command.
+
+Round 1 uses transmit slots ``Cmd1First + w`` (1 to 8) and sends word ``w`` of the own
+record on all three links. Round 2 uses transmit slots ``Cmd2First + 8i + w`` (32 to 47).
+On the link to channel ``m`` it relays word ``w`` of the record that this channel
+received in round 1 from relayed source ``i``, where the two relayed sources are the
+channels other than ``m`` and this channel, lower number first (``i`` = 0). Every word
+is handled on its own: a round-1 word that was lost (CRC error, missing flit, link not
+aligned) is relayed and voted as the default record's word, and so is a lost round-2
+word.
+
+For each remote source ``s`` a channel holds three copies of each word: the direct copy
+from round 1 and the relays from the two channels other than ``s`` and itself. The
+agreed word is their bitwise majority. A channel uses its own record for itself. The
+four agreed records are delivered on ``agree`` in the active cycle of slot
+``CmdDeliverySlot`` (72): the last round-2 flit is released at slot 69, its data is
+registered in slot 70 and the vote is registered in slot 71. With one arbitrarily
+faulty channel, every fault-free channel delivers the same four records, and the record
+of a fault-free source is delivered as sent. Each lost copy is also counted per link
+(``agree.lost``).
+
+Input and output streams
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The input stream feeds a buffer of ``StreamWordsPerRecord`` (2) words.
+``s_axis_tready_o`` is high in an active cycle when the cluster runs and the buffer has
+room, and it depends on nothing else. In slot 0 the buffered words, oldest first, move
+into the record as words 0 and 1 if the output FIFO has at least 8 free entries, which
+is a whole frame's delivery from four sources. Otherwise they stay in the buffer and
+the record carries none.
+
+The output FIFO holds 16 words with their keep, last and source. At the delivery slot
+the agreed words are pushed in the order source 0 to 3, word 0 before word 1, skipping
+sources that are excluded in the committed mask and words whose valid bit is clear. A
+word that finds the FIFO full is dropped and counted in ``drop_count`` of its source
+(16 bits, saturating). Because the FIFO level depends only on agreed words and on
+``m_axis_tready_i``, which is lockstep-identical, it is the same in every fault-free
+channel, and a fault-free source never loses a word. Only a faulty source that ignores
+the room rule can cause drops, and those are identical everywhere. ``m_axis_tvalid_o``
+is high in an active cycle while the FIFO holds a word and the cluster runs, with the
+source channel on ``m_axis_tid_o``. A word leaves on an active cycle with
+``m_axis_tready_i`` high.
+
+Interrupts
+~~~~~~~~~~
+
+``irq_agreed_o[i]`` is loaded at the delivery slot with the OR, over the sources ``s``
+not excluded in the committed mask, of the agreed ``irq[i]`` of ``s`` ANDed with the
+enable of source ``s`` and request ``i``, and holds until the next delivery. ``irq_o``
+is raised by the interrupt status register, whose bits are set only by agreed events:
+the agreed requests at the delivery slot and the fault events at frame edges. Both are
+cleared by the restart and held low while the cluster is in reset.
+
+Health word and reports
+-----------------------
+
+The health word (record word 6, ``ldr_pkg::health_t``) carries this channel's view of
+itself and of the fault state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 3..0
+     - ``exclude``
+     - the exclusion mask this channel holds
+   * - 7
+     - ``erasure``
+     - decoder mode, 1 when any channel is excluded
+   * - 11..8
+     - ``accuse``
+     - channels this channel accuses
+   * - 12
+     - ``locked``
+     - the frame clock runs (``tbase.running``) and the share array is initialized
+   * - 13
+     - ``started``
+     - the cluster was released at least once since the core reset
+   * - 14
+     - ``adopted``
+     - the channel holds the agreed fault state and votes
+   * - 15
+     - ``rebuild_active``
+     - a rebuild pass runs or awaits its decision
+   * - 17..16
+     - ``rebuild_target``
+     -
+   * - 18
+     - ``rebuild_error``
+     - an uncorrectable word was read in the current or last pass
+   * - 19
+     - ``cluster_hold``
+     - the cluster is held in reset by a restart or a late join
+   * - 27..20
+     - ``rebuild_progress``
+     - top 8 bits of the rebuild word pointer
+
+Bits 6..4 and 31..28 are zero. The report slice (record word 7) of frame ``n`` is slice
+``n mod 16`` of this channel's local counters and captures, so the whole report
+travels once every 16 frames. Counters are 16 bits and saturate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slice
+     - bits 15..0
+     - bits 31..16
+   * - 0
+     - symbol errors named for channel 0
+     - for channel 1
+   * - 1
+     - for channel 2
+     - for channel 3
+   * - 2
+     - CRC errors on link 0
+     - on link 1
+   * - 3
+     - CRC errors on link 2
+     - missing flits on link 0
+   * - 4
+     - missing flits on link 1
+     - on link 2
+   * - 5
+     - lost exchange copies on link 0
+     - on link 1
+   * - 6
+     - lost exchange copies on link 2
+     - uncorrectable words
+   * - 7, 8
+     - first corrected word: address slice, syndrome slice
+     -
+   * - 9, 10
+     - most recent corrected word
+     -
+   * - 11, 12
+     - first uncorrectable word
+     -
+   * - 13, 14
+     - most recent uncorrectable word
+     -
+   * - 15
+     - uncorrectable words in the last rebuild pass
+     - completed scrub passes
+
+A capture's address slice holds the word address in bits 18..0, the requester
+(``requester_e``: 0 processor, 1 scrub, 2 rebuild) in bits 20..19, the channel named by
+the decoder in bits 22..21 (zero for an uncorrectable word), the codeword index in bits
+24..23 and a valid bit in bit 31. Its syndrome slice holds ``{S2, S1}`` of that codeword
+in bits 15..0 and the valid bit in bit 31. The codeword is the lowest-numbered one that
+was corrected, or uncorrectable. A symbol error is counted once per word for each
+channel that one of its codewords names. Every decoded word counts, whether it was
+requested by the processor, the scrubber or the rebuild.
+
+Commands
+--------
+
+Software writes a command word (``cmd_word_t``: operation, target channel and an 8-bit
+sequence tag) into the command register. The channel then sends it in every record until
+it is executed or expires. Let ``E`` be the channels that are not excluded and whose
+agreed health word shows ``adopted``. At a frame edge a command word ``w`` with an
+operation other than none executes when a strict majority of ``E`` sent ``w`` in the
+frame that ends there: at once when every channel of ``E`` sent it, otherwise once the
+command watchdog has counted ``cmd_watchdog`` such frames. A local command word that has
+not executed ``cmd_watchdog + 2`` frame edges after it was written expires and is
+reported as failed. An executed command clears the matching local command word at the
+same edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - value
+     - effect at the executing edge
+   * - exclude
+     - 1
+     - excludes the target, if no channel is excluded
+   * - include
+     - 2
+     - includes the target, if it is excluded and no pass runs
+   * - restart
+     - 3
+     - starts the restart below
+   * - reintegrate
+     - 4
+     - starts a rebuild pass of the target, if it is excluded and no pass runs
+   * - clear
+     - 5
+     - clears the local counters and captures in every channel
+
+A command whose condition does not hold executes with no effect and is reported as
+failed. At one edge the order is: command, exclusion by accusation, rebuild decision,
+cluster reset release.
+
+Start, late join and adoption
+-----------------------------
+
+After a core reset a channel is not adopted and keeps its cluster in reset. Once it is
+locked and receives agreed records, it looks at the other channels' agreed health words.
+
+* If at least two other channels show ``started`` and ``adopted`` and agree on the
+  exclusion mask and the rebuild state, the channel adopts these at the next edge. It
+  is then a late joiner and holds its cluster in reset (``cluster_hold``) until a
+  restart executes. A late joiner takes no part in a pass that is already running.
+* If no channel shows ``started``, the power-up start applies. The start watchdog
+  counts frame edges from the edge after the agreed health words first show at least
+  three channels locked, and clears when they show fewer. When all four show
+  ``locked``, or at least three do and the watchdog has reached ``start_watchdog``,
+  every locked channel releases its cluster at the next edge. The channels not shown
+  locked are excluded, and every released channel is adopted.
+
+The share array is initialized before a channel shows ``locked``, so no cluster leaves
+reset before its zeroing is done.
+
+Exclusion
+---------
+
+A channel accuses channel ``d`` while its error count for ``d`` reached
+``accuse_threshold`` in the current or the previous window of ``2**accuse_window``
+frames. The count for ``d`` adds the symbol errors named for ``d`` and the CRC errors,
+missing flits and lost exchange copies of the link to ``d``. An adopted channel also
+accuses every adopted channel whose agreed mask differs from its own. At a frame edge
+with no channel excluded, a channel that at least two channels of ``E`` other than
+itself accuse is excluded (the lowest number if there were two). Exclusion switches
+every decoder to erasure mode for that channel from the next frame on.
+
+Restart
+-------
+
+A restart executes at edge ``R``. In slot 0 of the new frame every channel that is
+adopted, late joiners included, drives the restart event. The cluster reset is asserted
+from that slot. The AXI front end discards every beat and B response of requests
+accepted before the edge and returns their credits, drops a partly received write
+burst, and lets RMWs past their exchange read finish. The APB access in progress is
+dropped. The input buffer, the output FIFO and the interrupt state are cleared. The
+configuration returns to its reset values, and every cluster-readable status register,
+counter, capture and agreed report copy is cleared. The cluster reset is released at
+edge ``R + RestartHoldFrames`` (18 frames), after the pipelines have drained and one
+full report rotation has been received, in the same frame in every channel.
+
+Rebuild and scrub
+-----------------
+
+A reintegrate command for channel ``x`` executes at edge ``F`` and starts a pass in
+slot 0 of the next frame. ``x`` stays excluded, so every decoder erases its share.
+Rebuild slots are scheduled at the committed rate while the pass runs, from the frame
+after the start. The pass reads words 0 to ``2**WordsLog2 - 1`` in order, one per
+rebuild slot, and every channel writes back the share of every word whose decode has no
+uncorrectable codeword. In ``x`` this rewrites its share from the other three. Processor
+writes keep writing all four shares, and the write-back drop rule keeps them from being
+overwritten. The pass is done when its last result has been decoded, which happens in
+the same slot everywhere. At the edge after the frame that follows that slot, ``x`` is
+included if no channel of ``E`` shows ``rebuild_error`` in that frame's agreed health
+words. Otherwise ``x`` stays excluded and the failure is reported, with the addresses in
+the captures, so that software can rewrite those words and repeat the pass.
+
+The scrubber reads the 16 blocks of 4 scrub slots of every frame ``n`` with
+``n mod 2**p == 0`` (``p`` = ``scrub_period``, 0 to 3) while scrubbing is enabled.
+Slot ``i`` of block ``b`` reads word ``((n >> p) * 64 + 4b + i) mod 2**WordsLog2``, with
+``n`` the frame number of the transmit slot, so the pointer is a function of agreed state
+and a rejoining channel scrubs the same words. Scrub writes back like the rebuild. A
+word found uncorrectable is never written back, so it stays flagged until software
+rewrites it. At full size with ``p = 0`` every word is read once in 8,192 frames, or
+33.6 million cycles.
 
 Resets
 ------

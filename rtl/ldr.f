@@ -12,5 +12,13 @@ rtl/ldr_xtx_if.sv
 rtl/ldr_xrx_if.sv
 rtl/ldr_marker_if.sv
 rtl/ldr_linkstat_if.sv
+rtl/ldr_axis_if.sv
+rtl/ldr_apb_if.sv
+rtl/ldr_agree_if.sv
+rtl/ldr_local_if.sv
+rtl/ldr_regcfg_if.sv
+rtl/ldr_fstat_if.sv
+rtl/ldr_sstat_if.sv
+rtl/ldr_rebuild_if.sv
 -f rtl/ldr_units.f
 rtl/ldr_top.sv

@@ -122,6 +122,78 @@ package ldr_pkg;
   localparam logic [1:0] RespSlverr = 2'b10;
   localparam logic [1:0] BurstIncr = 2'b01;
 
+
+  // COMMAND PHASE
+  // Round-1 slot Cmd1First + w carries record word w. Round 2 relays, on the link to channel m,
+  // the records of the two sources other than m and this channel, lower channel number first.
+  localparam int unsigned RecordWords = Cmd1Slots;
+  localparam int unsigned RecordW = RecordWords * PayloadW;
+  localparam int unsigned StreamWordsPerRecord = 2;
+  localparam int unsigned ReportSlices = 16;  // report slice of frame n is n mod ReportSlices
+  localparam int unsigned ReportIndexW = $clog2(ReportSlices);
+  localparam int unsigned CountW = 16;  // saturating error counters
+  localparam int unsigned RestartHoldFrames = ReportSlices + 2;
+
+  typedef enum logic [3:0] {
+    CmdNone        = 4'd0,
+    CmdExclude     = 4'd1,
+    CmdInclude     = 4'd2,
+    CmdRestart     = 4'd3,
+    CmdReintegrate = 4'd4,
+    CmdClear       = 4'd5
+  } cmd_op_e;
+
+  typedef struct packed {
+    logic [15:0] reserved;  // zero
+    logic [7:0]  seq;  // software tag, echoed in the command status
+    logic [1:0]  spare;  // zero
+    logic [1:0]  target;
+    cmd_op_e     op;
+  } cmd_word_t;
+
+  typedef enum logic [1:0] {
+    ReqProc    = 2'd0,
+    ReqScrub   = 2'd1,
+    ReqRebuild = 2'd2
+  } requester_e;
+
+  // health status, record word 6
+  typedef struct packed {
+    logic [7:0]             spare;  // zero
+    logic [7:0]             rebuild_progress;  // rebuild pointer, top 8 bits
+    logic                   cluster_hold;  // cluster reset held by restart or late join
+    logic                   rebuild_error;  // uncorrectable word in the current or last pass
+    logic [ChanW-1:0]       rebuild_target;
+    logic                   rebuild_active;
+    logic                   adopted;  // holds the agreed fault state and votes
+    logic                   started;  // cluster released at least once since core reset
+    logic                   locked;  // frame clock running
+    logic [NumChannels-1:0] accuse;
+    logic                   erasure;  // decoder mode, any channel excluded
+    logic [2:0]             spare_mode;  // zero
+    logic [NumChannels-1:0] exclude;
+  } health_t;
+
+  // record of one source, words 0 to 7 from the low end
+  typedef struct packed {
+    logic [PayloadW-1:0]    report;  // word 7, rotating report slice
+    health_t                health;  // word 6
+    cmd_word_t              command;  // word 5
+    logic [3:0]             spare;  // word 4, zero
+    logic [IrqW-1:0]        irq;
+    logic [StrbW-1:0]       keep1;
+    logic [StrbW-1:0]       keep0;
+    logic                   last1;
+    logic                   valid1;
+    logic                   last0;
+    logic                   valid0;
+    logic [DataW-1:0]       data1;  // words 3 and 2
+    logic [DataW-1:0]       data0;  // words 1 and 0
+  } record_t;
+
+  // Lost copies vote as this record.
+  localparam record_t DefaultRecord = '0;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -38,4 +38,6 @@ interface ldr_shreq_if;
       input wr_writeback,
       input wr_stamp
   );
+
+  modport mon(input rd_valid, input rd_addr);
 endinterface

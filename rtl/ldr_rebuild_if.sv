@@ -1,0 +1,14 @@
+// Rebuild pass control between the fault policy and the scrubber.
+interface ldr_rebuild_if;
+  import ldr_pkg::*;
+
+  logic             start;  // active cycle of slot 0, the pass starts in this frame
+  logic [ChanW-1:0] target;  // valid with start
+  logic             busy;  // from start until done
+  logic             done;  // one active cycle, every result of the pass is in
+  logic             error;  // an uncorrectable word in the pass, cleared by start
+  logic [7:0]       progress;  // pass pointer, top 8 bits
+
+  modport fault(output start, output target, input busy, input done, input error, input progress);
+  modport scrub(input start, input target, output busy, output done, output error, output progress);
+endinterface
