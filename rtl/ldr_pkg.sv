@@ -131,7 +131,7 @@ package ldr_pkg;
   localparam int unsigned StreamWordsPerRecord = 2;
   localparam int unsigned ReportSlices = 16;  // report slice of frame n is n mod ReportSlices
   localparam int unsigned ReportIndexW = $clog2(ReportSlices);
-  localparam int unsigned CountW = 16;  // saturating error counters
+  localparam int unsigned ErrCountW = 16;  // saturating error counters
   localparam int unsigned RestartHoldFrames = ReportSlices + 2;
 
   typedef enum logic [3:0] {

@@ -6,7 +6,7 @@ interface ldr_regcfg_if;
   logic                                  scrub_en;
   logic [1:0]                            scrub_period;  // scrub in frames where frame mod 2**p is 0
   logic [3:0]                            rebuild_rate;  // schedule setting while a pass runs
-  logic [CountW-1:0]                     accuse_threshold;  // errors per window that accuse
+  logic [ErrCountW-1:0]                     accuse_threshold;  // errors per window that accuse
   logic [3:0]                            accuse_window;  // window of 2**w frames
   logic [7:0]                            cmd_watchdog;  // frames
   logic [7:0]                            start_watchdog;  // frames

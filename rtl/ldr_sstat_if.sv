@@ -2,7 +2,7 @@
 interface ldr_sstat_if;
   import ldr_pkg::*;
 
-  logic [NumChannels-1:0][CountW-1:0] drop_count;  // agreed stream words dropped, by source
+  logic [NumChannels-1:0][ErrCountW-1:0] drop_count;  // agreed stream words dropped, by source
   logic [IrqW-1:0]                    irq_agreed;  // as on irq_agreed_o
   logic                               deliver;  // active cycle of the delivery slot
 
