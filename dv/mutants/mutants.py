@@ -28,6 +28,10 @@ UNITS = {
     "link": (["rtl/ldr_link*.sv"], "test-link"),
     "xsched": (["rtl/ldr_xsched*.sv"], "test-xsched"),
     "frame": (["rtl/ldr_frame*.sv"], "test-frame"),
+    "scx": (["rtl/ldr_scx*.sv"], "test-scx"),
+    "fault": (["rtl/ldr_fault*.sv"], "test-fault"),
+    "scrub": (["rtl/ldr_scrub*.sv"], "test-scrub"),
+    "regs": (["rtl/ldr_regs*.sv"], "test-regs"),
 }
 
 # Fixed operator list, tried in this order on the drawn line.

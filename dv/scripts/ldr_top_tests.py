@@ -2,6 +2,7 @@
 """Run the four-channel top-level tests, apply the known-failure list, print the figures."""
 
 import argparse
+import glob
 import concurrent.futures
 import os
 import re
@@ -33,6 +34,21 @@ TESTS = [
 ]
 
 SIM_ARGS = ["+verilator+rand+reset+2"]
+
+
+def load_lists(folder):
+    """Further tests from dv/top/tests_*.lst, one 'name frame seed limit' line each."""
+    tests = []
+    for path in sorted(glob.glob(os.path.join(folder, "tests_*.lst"))):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if not fields:
+                    continue
+                if len(fields) != 4:
+                    raise SystemExit(f"{path}: cannot parse '{line.strip()}'")
+                tests.append((fields[0], int(fields[1]), int(fields[2]), int(fields[3])))
+    return tests
 
 
 def load_known(path):
@@ -88,6 +104,7 @@ def main():
     parser.add_argument("--only", nargs="*")
     options = parser.parse_args()
 
+    TESTS.extend(load_lists(os.path.dirname(os.path.abspath(options.known))))
     os.makedirs(os.path.join(options.build, "logs"), exist_ok=True)
     known = load_known(options.known)
     selected = [t for t in TESTS if not options.only or t[0] in options.only]

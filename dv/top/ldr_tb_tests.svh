@@ -707,7 +707,12 @@ initial begin
     "top_sync_two_faced": test_sync(2);
     "top_skew_two_faced": test_skew(1'b0);
     "top_skew_early_late": test_skew(1'b1);
-    default: $fatal(1, "unknown test %s", test_name);
+    default: begin
+      bit found;
+      run_scx_test(test_name, found);
+      if (!found) run_fault_test(test_name, found);
+      if (!found) $fatal(1, "unknown test %s", test_name);
+    end
   endcase
   finish_test();
 end

@@ -412,6 +412,8 @@ module ldr_tb_top
   end
 
   `include "ldr_tb_backdoor.svh"
+  `include "ldr_tb_tests_scx.svh"
+  `include "ldr_tb_tests_fault.svh"
   `include "ldr_tb_tests.svh"
 
 endmodule
