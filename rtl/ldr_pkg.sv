@@ -159,7 +159,7 @@ package ldr_pkg;
 
   // health status, record word 6
   typedef struct packed {
-    logic [7:0]             spare;  // zero
+    logic [3:0]             spare;  // zero
     logic [7:0]             rebuild_progress;  // rebuild pointer, top 8 bits
     logic                   cluster_hold;  // cluster reset held by restart or late join
     logic                   rebuild_error;  // uncorrectable word in the current or last pass
