@@ -180,17 +180,250 @@ Every outcome below is identical in every fault-free channel.
      - the processor write wins; the write-back is dropped if the processor write was
        queued in the slot of the scrub read or later
    * - configuration commit and requests in flight
-     - the register file is not built; schedule settings take effect two frame edges
-       after they are written, so no accepted beat changes slot
+     - configuration written in frame ``n`` is committed at the edge that ends frame
+       ``n``; schedule settings take effect at the start of frame ``n + 2``, so no
+       accepted beat changes slot
    * - read burst that crosses a frame edge, the command phase or a scrub block
      - the first-beat latency is unchanged; later beats show gaps
 
 APB4 registers
 --------------
 
-The register file is not built yet. Every access completes in its first access cycle
-with PREADY and PSLVERR high and PRDATA zero. PREADY is low while the core domain is
+The register file is an APB4 target with a 12-bit byte address and 32-bit registers at
+word-aligned offsets. It answers only in cluster cycles, and it reads only agreed or
+lockstep-identical state, so a read returns the same data and response in every
+fault-free channel on the same cluster cycle.
+
+Every transfer has the usual setup phase followed by an access phase with exactly two
+wait states. PREADY is high in the third cluster cycle of the access phase and in no
+other cycle. A transfer with its setup phase in cycle ``S`` therefore completes in cycle
+``S + 3``.
+
+* PRDATA of a read is the value the register held during the cluster cycle before the
+  PREADY cycle. An update made at the end of that cycle is seen by the next read.
+* A write takes effect at the end of the PREADY cycle.
+* PRDATA is zero in an error response.
+* PREADY is low while ``rst_ni`` is low and while the cluster is in reset
+  (``cluster_rst_o`` high). An access still open when the cluster reset is asserted,
+  including one cut off by a restart, is dropped and changes nothing.
+* A transfer is answered with PSLVERR and changes nothing when its address is not the
+  offset of a register in the table below (including an address with bits 1..0 not
+  zero), when it writes a read-only register, when it writes with PSTRB other than
+  ``4'hF`` or when it writes with PPROT[0] low (unprivileged). Reads accept any PPROT
+  and ignore PSTRB. PPROT[2:1] are ignored.
+* Bits not listed for a register read as zero and ignore writes.
+
+Configuration registers (RW, ``0x040`` to ``0x054``) are written into shadow registers
+and read back from them, so a read returns the last value written even before it is
+committed. At the end of the last slot of every frame the shadows are committed, and
+the committed values take effect from slot 0 of the next frame identically in every
+channel. A write in frame ``n``, the last slot included, is committed at the edge that
+ends frame ``n``. ``REBUILD_RATE`` is a schedule setting, so it changes the schedule at the
+start of frame ``n + 2``.
+
+A write to ``CMD`` passes the command word, with its reserved bits zero, to the command
+phase in the first cluster cycle after the PREADY cycle. It is not held for an edge.
+``CMD`` reads back the last word written.
+
+``IRQ_STATUS`` bits are set by agreed events only. Bits 7..0 are set in the slot after
+the delivery slot of every frame by the agreed requests (``irq_agreed_o``), and bits
+11..8 by the fault events in slot 0 after an edge. Writing a one clears a bit. When a
+set and a clear meet in one cycle the bit stays set. ``IRQ_ENABLE`` acts at once, and
+``irq_o`` is high from the cluster cycle after a cycle in which ``IRQ_STATUS &
+IRQ_ENABLE`` is nonzero. ``IRQ_STATUS`` and ``irq_o`` are held low while the cluster is
 in reset.
+
+``HEALTH[c]`` holds the agreed health word of channel ``c`` from the delivery slot of
+every frame. ``REPORT[16c + k]`` holds report slice ``k`` of channel ``c``, loaded at
+the delivery slot of every frame ``n`` with ``n mod 16 = k``, so every slice is renewed
+once in 16 frames (the slice layout is given in :doc:`specification`). The registers
+marked live show the agreed fault state, the stream drop counts and the frame number,
+read with the same timing as any other register.
+
+A restart clears, in its slot-0 cycle, ``IRQ_STATUS``, ``IRQ_ENABLE``, ``CMD``, the
+``HEALTH`` and ``REPORT`` copies, and returns every configuration register, shadow and
+committed value, to its reset value. A core reset does the same. A ``CMD`` write whose
+PREADY cycle is the last slot before a restart does not reach the command phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - register
+     - access
+     - reset
+     - fields
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x4c445243``
+     - Block identification (ASCII LDRC).
+
+       * ``31:0`` ``VALUE`` identification constant
+   * - ``0x004``
+     - ``VERSION``
+     - RO
+     - ``0x00010000``
+     - Register map version.
+
+       * ``15:0`` ``MINOR`` minor version
+       * ``31:16`` ``MAJOR`` major version
+   * - ``0x040``
+     - ``LINK_COMP``
+     - RW
+     - ``0x00111111``
+     - Link-delay compensation.
+
+       * ``5:0`` ``LINK0`` marker arrival delay of link 0, cycles
+       * ``13:8`` ``LINK1`` marker arrival delay of link 1, cycles
+       * ``21:16`` ``LINK2`` marker arrival delay of link 2, cycles
+   * - ``0x044``
+     - ``SCRUB``
+     - RW
+     - ``0x00000001``
+     - Scrubber.
+
+       * ``0`` ``ENABLE`` scrub enable
+       * ``5:4`` ``PERIOD`` scrub in frames n with n mod 2**PERIOD equal to 0
+   * - ``0x048``
+     - ``REBUILD_RATE``
+     - RW
+     - ``0x00000006``
+     - Rebuild slot rate.
+
+       * ``3:0`` ``RATE`` schedule setting while a pass runs
+   * - ``0x04c``
+     - ``ACCUSE``
+     - RW
+     - ``0x00040010``
+     - Accusation policy.
+
+       * ``15:0`` ``THRESHOLD`` errors per window that accuse a channel
+       * ``19:16`` ``WINDOW`` window of 2**WINDOW frames
+   * - ``0x050``
+     - ``WATCHDOG``
+     - RW
+     - ``0x00000404``
+     - Watchdogs.
+
+       * ``7:0`` ``CMD`` command watchdog, frames
+       * ``15:8`` ``START`` start watchdog, frames
+   * - ``0x054``
+     - ``IRQ_SOURCE_ENABLE``
+     - RW
+     - ``0xffffffff``
+     - Agreed request enables.
+
+       * ``7:0`` ``SOURCE0`` requests 7 to 0 of source channel 0
+       * ``15:8`` ``SOURCE1`` requests of source channel 1
+       * ``23:16`` ``SOURCE2`` requests of source channel 2
+       * ``31:24`` ``SOURCE3`` requests of source channel 3
+   * - ``0x080``
+     - ``CMD``
+     - RW
+     - ``0x00000000``
+     - Command word.
+
+       * ``3:0`` ``OP`` operation (cmd_op_e)
+       * ``5:4`` ``TARGET`` target channel
+       * ``15:8`` ``SEQ`` sequence tag
+   * - ``0x084``
+     - ``CMD_STATUS``
+     - RO
+     - live
+     - Command status.
+
+       * ``0`` ``BUSY`` local command word not yet executed or expired
+       * ``1`` ``FAILED`` the command of SEQ expired or had no effect
+       * ``15:8`` ``SEQ`` tag of the last command executed or expired
+   * - ``0x0c0``
+     - ``IRQ_STATUS``
+     - W1C
+     - ``0x00000000``
+     - Interrupt status.
+
+       * ``7:0`` ``REQUEST`` agreed request i seen at a delivery slot
+       * ``8`` ``EXCLUDE`` a channel was excluded
+       * ``9`` ``INCLUDE`` a channel was included
+       * ``10`` ``REBUILD_DONE`` a rebuild pass was decided
+       * ``11`` ``CMD_DONE`` a command executed or expired
+   * - ``0x0c4``
+     - ``IRQ_ENABLE``
+     - RW
+     - ``0x00000000``
+     - Interrupt enable, bits as IRQ_STATUS.
+
+       * ``7:0`` ``REQUEST``
+       * ``8`` ``EXCLUDE``
+       * ``9`` ``INCLUDE``
+       * ``10`` ``REBUILD_DONE``
+       * ``11`` ``CMD_DONE``
+   * - ``0x0c8``
+     - ``IRQ_AGREED``
+     - RO
+     - live
+     - Agreed requests of the last delivery.
+
+       * ``7:0`` ``REQUEST`` as on irq_agreed_o
+   * - ``0x100``
+     - ``FAULT_STATUS``
+     - RO
+     - live
+     - Agreed fault state.
+
+       * ``3:0`` ``EXCLUDE`` exclusion mask
+       * ``4`` ``ERASURE`` decoder erasure mode, any channel excluded
+       * ``5`` ``ADOPTED`` this channel holds the agreed state
+       * ``6`` ``CLUSTER_RUN`` cluster out of reset
+       * ``9:8`` ``START_STATE`` 0 waiting, 1 started at power-up, 2 late join held
+   * - ``0x104``
+     - ``REBUILD_STATUS``
+     - RO
+     - live
+     - Rebuild pass.
+
+       * ``0`` ``ACTIVE`` pass runs or awaits its decision
+       * ``1`` ``FAILED`` last pass read an uncorrectable word
+       * ``5:4`` ``TARGET`` channel being rebuilt
+       * ``15:8`` ``PROGRESS`` top 8 bits of the word pointer
+   * - ``0x108``
+     - ``FRAME``
+     - RO
+     - live
+     - Frame number.
+
+       * ``15:0`` ``NUMBER`` current frame number
+   * - ``0x110`` to ``0x11c``
+     - ``DROP_COUNT``
+     - RO
+     - live
+     - Stream words dropped, one register per source channel.
+
+       * ``15:0`` ``COUNT`` saturating count
+   * - ``0x140`` to ``0x14c``
+     - ``HEALTH``
+     - RO
+     - ``0x00000000``
+     - Agreed health word, one register per channel.
+
+       * ``3:0`` ``EXCLUDE`` exclusion mask held by the channel
+       * ``7`` ``ERASURE`` decoder mode of the channel
+       * ``11:8`` ``ACCUSE`` channels it accuses
+       * ``12`` ``LOCKED`` frame clock runs and share array initialized
+       * ``13`` ``STARTED`` cluster released since its core reset
+       * ``14`` ``ADOPTED`` holds the agreed fault state
+       * ``15`` ``REBUILD_ACTIVE`` rebuild pass runs
+       * ``17:16`` ``REBUILD_TARGET`` rebuild target
+       * ``18`` ``REBUILD_ERROR`` uncorrectable word in the current or last pass
+       * ``19`` ``CLUSTER_HOLD`` cluster held by a restart or a late join
+       * ``27:20`` ``REBUILD_PROGRESS`` top 8 bits of the rebuild pointer
+   * - ``0x400`` to ``0x4fc``
+     - ``REPORT``
+     - RO
+     - ``0x00000000``
+     - Agreed report slices, slice k of channel c at index 16c + k.
+
+       * ``31:0`` ``VALUE`` report slice
 
 Streams
 -------
@@ -220,7 +453,7 @@ Streams
 
 A word accepted on ``s_axis`` in channel ``k`` is sent in ``k``'s record of the next
 frame whose slot 0 finds room for a whole frame's delivery in the output FIFO, and it
-appears on ``m_axis`` of every fault-free channel, from the delivery slot of that frame
+appears on ``m_axis`` of every fault-free channel, from the active cycle after the delivery slot of that frame
 and on the same cluster cycle in each. Words leave in the order source 0 to 3, word 0
 before word 1. The flow control and the drop rule are given in :doc:`specification`.
 

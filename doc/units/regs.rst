@@ -1,0 +1,164 @@
+Register file (ldr_regs)
+========================
+
+``ldr_regs`` is the APB4 target of the channel. It holds the configuration that software
+writes, commits it to the datapath at frame edges, passes command words to the command
+phase, and keeps copies of the agreed health words and report slices. Every value it can
+return is agreed or lockstep-identical, so the four channels answer every read with the
+same data on the same cluster cycle. The register map and the bus timing are given in
+:doc:`../interface`, and the C header ``sw/ldr_regs.h`` is generated from the same table.
+
+All registers of the unit advance only on active cycles (``tbase.active``) and hold
+through slack cycles. ``channel_id_i`` is not used, because nothing local may be read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - modport
+     - use
+   * - ``clk_i``, ``rst_ni``, ``channel_id_i``
+     -
+     - core clock, synchronous reset, channel strap (unused)
+   * - ``tbase``
+     - ``ldr_time_if.dst``
+     - ``active``, ``slot``, ``frame``
+   * - ``apb``
+     - ``ldr_apb_if.target``
+     - APB4 from the cluster
+   * - ``agree``
+     - ``ldr_agree_if.dst``
+     - ``valid`` and the health and report words of the four records
+   * - ``fstat``
+     - ``ldr_fstat_if.dst``
+     - agreed fault state, ``restart`` and the four events
+   * - ``sstat``
+     - ``ldr_sstat_if.dst``
+     - ``drop_count``, ``irq_agreed``, ``deliver``
+   * - ``regcfg``
+     - ``ldr_regcfg_if.regs``
+     - committed configuration, ``cmd_write`` and ``cmd_word``
+   * - ``irq_o``
+     - output
+     - registered ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+Access pipeline
+---------------
+
+A transfer steps through three active cycles of its access phase:
+
+* decode, where the address, PWRITE, PSTRB and PPROT are turned into a register index and
+  an error flag;
+* read, where the read multiplexer is sampled into the PRDATA register (zero for an
+  error);
+* respond, where PREADY is high and a write without error is applied.
+
+The stage counter returns to decode whenever PSEL or PENABLE is low, the cluster is in
+reset (``fstat.cluster_run`` low) or ``fstat.restart`` is high, so an access cut off by
+the cluster reset never completes. PREADY is the AND of the respond stage, PSEL, PENABLE,
+``tbase.active``, ``fstat.cluster_run``, not ``fstat.restart`` and ``rst_ni``, so it is
+low from the first cycle of a core reset. Two wait states keep the address decode and the
+88-word read multiplexer in separate register stages at 480 MHz.
+
+Configuration and commands
+--------------------------
+
+The configuration is one packed structure held twice, as shadow and committed copy. A
+write updates the shadow. In the active cycle of the last slot the committed copy is
+loaded from the shadow as updated by that same cycle, so a write handshake in the last
+slot is committed at once. A restart (its slot-0 cycle) or a core reset loads the reset
+values into both. Reads return the shadow.
+
+Reset values are those of the register table. We chose 6 for ``REBUILD_RATE``, 16 for the
+accusation threshold, a window of 2^4 frames and 4 frames for both watchdogs.
+
+A write to ``CMD`` stores the word with its reserved bits cleared and raises
+``regcfg.cmd_write`` in the next active cycle. If that cycle carries ``fstat.restart``
+the pulse is suppressed, because the restart clears the command state anyway.
+
+Interrupts and agreed copies
+----------------------------
+
+``IRQ_STATUS`` takes the fault events in their own cycle and the agreed requests
+(``sstat.irq_agreed``) in the active cycle after ``sstat.deliver``. We wait one slot
+because the exchange may load ``irq_agreed`` in the delivery slot itself, and the value
+holds until the next delivery either way. A set wins over a W1C clear in the same cycle.
+The status is cleared by the restart and held at zero while ``fstat.cluster_run`` is low,
+and ``irq_o`` is loaded from ``|(status & enable)`` in every active cycle.
+
+At ``agree.valid`` the four health words are copied, and the four report words go to
+slice ``tbase.frame mod 16`` of their channel. The copies hold 2,176 bits of flops.
+
+Verification
+------------
+
+The testbench ``dv/regs/tb_regs.sv`` drives a time base with 0, 1 or 2 slack cycles per
+frame across the frame-number wrap, random agreed records at the delivery slot, random
+fault state at frame edges, random events in slot 0 and random agreed requests. Its APB
+master moves only after active cycles and abandons a transfer when the cluster reset is
+asserted. Its model of the map is written from the interface table. In every cycle it
+predicts PREADY, PSLVERR and the read data, and compares every committed field,
+``cmd_write``, ``cmd_word`` and ``irq_o``.
+
+The directed tests cover the reset values, read and write of every register, the
+PSLVERR cases (unmapped, unaligned, read-only, partial strobe, unprivileged) followed by
+a read of the whole map, commit of every configuration register written in the last
+slot, in slot 0 and mid-frame, command pulses, W1C meeting a set, the agreed copies over
+a full report rotation, two restarts (one cutting off an access in progress, one landing
+on a command pulse), a cluster reset with PSEL held high, and a core reset in mid-transfer
+followed by an access from the first cycle after it. A random phase then mixes mapped
+and unmapped accesses with random strobes and protection.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what runs
+     - result
+   * - ``make lint-regs``
+     - regenerates the header and the register table and compares them with
+       ``sw/ldr_regs.h`` and the interface page, then Verilator ``-Wall`` and slang on
+       the wrapper at 4,096 and 512 cycles
+     - clean
+   * - ``make test-regs``
+     - the header check, then 512 cycles with seeds 1 to 3 and 4,096 cycles with seed 4,
+       all with random initial state and the bound assertions on
+     - pass
+   * - ``make formal-regs``
+     - bounded model check (smtbmc, yices) to depth 24 at 512 cycles on the harness
+       ``ldr_regs_fv``, with every input free except an APB master that holds a selected
+       transfer steady and moves only after active cycles
+     - pass, bounded
+
+The checker ``rtl/chk/ldr_regs_chk.sv`` holds these properties, proved and simulated:
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - rule
+   * - ``a_reset_quiet``
+     - PREADY is low while ``rst_ni`` is low
+   * - ``a_ready``
+     - PREADY only in an active access-phase cycle of a selected transfer while the
+       cluster runs
+   * - ``a_wait``
+     - PREADY exactly after two wait states of uninterrupted access phase
+   * - ``a_error_data``
+     - PSLVERR only with PREADY, and with zero read data
+   * - ``a_written``
+     - shadow configuration, ``CMD`` and ``IRQ_ENABLE`` change only after a write
+       handshake without PSLVERR, or a restart
+   * - ``a_cleared``
+     - an ``IRQ_STATUS`` bit falls only after a write handshake without PSLVERR, a
+       restart or a cycle with the cluster in reset
+   * - ``a_commit``
+     - the committed configuration changes only after the last slot or a restart
+   * - ``a_hold``
+     - no register moves in a slack cycle
+   * - ``a_cmd_pulse``
+     - no command pulse in the restart cycle
+
+Not covered: the unit was not run inside ``ldr_top`` with the real exchange and fault
+policy, so the timing of ``sstat.irq_agreed`` and ``fstat.cluster_run`` around a restart
+is taken from the specification only.

@@ -1,0 +1,443 @@
+// APB4 register file with frame-edge commit of the configuration and agreed status copies.
+module ldr_regs
+  import ldr_pkg::*;
+#(
+    parameter int unsigned FrameCycles = FrameCyclesFull
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [ChanW-1:0] channel_id_i,
+
+    ldr_time_if.dst    tbase,
+    ldr_apb_if.target  apb,
+    ldr_agree_if.dst   agree,
+    ldr_fstat_if.dst   fstat,
+    ldr_sstat_if.dst   sstat,
+    ldr_regcfg_if.regs regcfg,
+
+    output logic irq_o
+);
+
+  localparam int unsigned LastSlot = FrameCycles - 2;
+  localparam int unsigned IrqStatusW = IrqW + 4;
+  localparam int unsigned SubW = $clog2(NumChannels * ReportSlices);
+  localparam logic [ApbDataW-1:0] IdValue = 32'h4c44_5243;
+  localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0000;
+
+  typedef logic [ApbAddrW-1:0] addr_t;
+  typedef logic [ApbDataW-1:0] data_t;
+  typedef logic [SubW-1:0] sub_t;
+  typedef logic [IrqStatusW-1:0] irq_bits_t;
+
+  // OFFSETS
+  localparam addr_t AddrId = 12'h000;
+  localparam addr_t AddrVersion = 12'h004;
+  localparam addr_t AddrLinkComp = 12'h040;
+  localparam addr_t AddrScrub = 12'h044;
+  localparam addr_t AddrRebuildRate = 12'h048;
+  localparam addr_t AddrAccuse = 12'h04c;
+  localparam addr_t AddrWatchdog = 12'h050;
+  localparam addr_t AddrIrqSourceEnable = 12'h054;
+  localparam addr_t AddrCmd = 12'h080;
+  localparam addr_t AddrCmdStatus = 12'h084;
+  localparam addr_t AddrIrqStatus = 12'h0c0;
+  localparam addr_t AddrIrqEnable = 12'h0c4;
+  localparam addr_t AddrIrqAgreed = 12'h0c8;
+  localparam addr_t AddrFaultStatus = 12'h100;
+  localparam addr_t AddrRebuildStatus = 12'h104;
+  localparam addr_t AddrFrame = 12'h108;
+  localparam addr_t AddrDropCount = 12'h110;  // one word per source
+  localparam addr_t AddrHealth = 12'h140;  // one word per channel
+  localparam addr_t AddrReport = 12'h400;  // 16 slices per channel
+
+  typedef enum logic [4:0] {
+    RegNone,
+    RegId,
+    RegVersion,
+    RegLinkComp,
+    RegScrub,
+    RegRebuildRate,
+    RegAccuse,
+    RegWatchdog,
+    RegIrqSourceEnable,
+    RegCmd,
+    RegCmdStatus,
+    RegIrqStatus,
+    RegIrqEnable,
+    RegIrqAgreed,
+    RegFaultStatus,
+    RegRebuildStatus,
+    RegFrame,
+    RegDropCount,
+    RegHealth,
+    RegReport
+  } reg_e;
+
+  typedef enum logic [1:0] {
+    AccessDecode,
+    AccessRead,
+    AccessRespond
+  } access_stage_e;
+
+  typedef struct packed {
+    logic [NumLinks-1:0][LinkCompW-1:0] link_comp;
+    logic                               scrub_en;
+    logic [1:0]                         scrub_period;
+    logic [3:0]                         rebuild_rate;
+    logic [ErrCountW-1:0]               accuse_threshold;
+    logic [3:0]                         accuse_window;
+    logic [7:0]                         cmd_watchdog;
+    logic [7:0]                         start_watchdog;
+    logic [NumChannels-1:0][IrqW-1:0]   irq_enable;
+  } config_t;
+
+  localparam config_t ConfigReset = '{
+      link_comp: {NumLinks{LinkCompReset}},
+      scrub_en: 1'b1,
+      scrub_period: 2'd0,
+      rebuild_rate: 4'd6,
+      accuse_threshold: 16'd16,
+      accuse_window: 4'd4,
+      cmd_watchdog: 8'd4,
+      start_watchdog: 8'd4,
+      irq_enable: '1
+  };
+
+  // ADDRESS DECODE
+  typedef struct packed {
+    reg_e reg_id;
+    sub_t sub;
+    logic writable;
+  } decode_t;
+
+  function automatic decode_t decode(input addr_t addr);
+    decode_t result;
+    result = '{reg_id: RegNone, sub: '0, writable: 1'b0};
+    if (addr >= AddrReport && addr < AddrReport + addr_t'(4 * NumChannels * ReportSlices)) begin
+      result.reg_id = RegReport;
+      result.sub = addr[2+:SubW];
+    end else if (addr >= AddrHealth && addr < AddrHealth + addr_t'(4 * NumChannels)) begin
+      result.reg_id = RegHealth;
+      result.sub = sub_t'(addr[2+:ChanW]);
+    end else if (addr >= AddrDropCount && addr < AddrDropCount + addr_t'(4 * NumChannels)) begin
+      result.reg_id = RegDropCount;
+      result.sub = sub_t'(addr[2+:ChanW]);
+    end else begin
+      unique case (addr)
+        AddrId: result.reg_id = RegId;
+        AddrVersion: result.reg_id = RegVersion;
+        AddrLinkComp: result.reg_id = RegLinkComp;
+        AddrScrub: result.reg_id = RegScrub;
+        AddrRebuildRate: result.reg_id = RegRebuildRate;
+        AddrAccuse: result.reg_id = RegAccuse;
+        AddrWatchdog: result.reg_id = RegWatchdog;
+        AddrIrqSourceEnable: result.reg_id = RegIrqSourceEnable;
+        AddrCmd: result.reg_id = RegCmd;
+        AddrCmdStatus: result.reg_id = RegCmdStatus;
+        AddrIrqStatus: result.reg_id = RegIrqStatus;
+        AddrIrqEnable: result.reg_id = RegIrqEnable;
+        AddrIrqAgreed: result.reg_id = RegIrqAgreed;
+        AddrFaultStatus: result.reg_id = RegFaultStatus;
+        AddrRebuildStatus: result.reg_id = RegRebuildStatus;
+        AddrFrame: result.reg_id = RegFrame;
+        default: result.reg_id = RegNone;
+      endcase
+    end
+    if (addr[1:0] != 2'b00) begin
+      result.reg_id = RegNone;
+    end
+    result.writable = result.reg_id inside {RegLinkComp, RegScrub, RegRebuildRate, RegAccuse,
+                                            RegWatchdog, RegIrqSourceEnable, RegCmd,
+                                            RegIrqStatus, RegIrqEnable};
+    return result;
+  endfunction
+
+  // ACCESS SEQUENCE
+  // A transfer steps through decode, read and respond on active cycles of its access phase.
+  // Anything that cuts it off (cluster reset, restart, PSEL dropped) starts it over.
+  access_stage_e stage_q;
+  reg_e          reg_q;
+  sub_t          sub_q;
+  logic          write_q;
+  logic          error_q;
+  data_t         rdata_q;
+  logic          access;
+  logic          live;
+  logic          respond;
+  logic          write_ok;
+  decode_t       decoded;
+  logic          bad_write;
+
+  assign access = apb.psel & apb.penable;
+  assign live = tbase.active & fstat.cluster_run & ~fstat.restart;
+  assign respond = live & access & (stage_q == AccessRespond);
+  assign write_ok = respond & write_q & ~error_q;
+
+  assign decoded = decode(apb.paddr);
+  assign bad_write = apb.pwrite & (!decoded.writable || apb.pstrb != 4'hf || !apb.pprot[0]);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stage_q <= AccessDecode;
+      reg_q   <= RegNone;
+      sub_q   <= '0;
+      write_q <= 1'b0;
+      error_q <= 1'b0;
+    end else if (tbase.active) begin
+      if (!live || !access || stage_q == AccessRespond) begin
+        stage_q <= AccessDecode;
+      end else if (stage_q == AccessDecode) begin
+        stage_q <= AccessRead;
+        reg_q   <= decoded.reg_id;
+        sub_q   <= decoded.sub;
+        write_q <= apb.pwrite;
+        error_q <= decoded.reg_id == RegNone || bad_write;
+      end else begin
+        stage_q <= AccessRespond;
+      end
+    end
+  end
+
+  // CONFIGURATION SHADOWS AND COMMIT
+  config_t shadow_q;
+  config_t committed_q;
+  config_t shadow_next;
+  logic    last_slot;
+  data_t   wdata;
+
+  assign wdata = apb.pwdata;
+  assign last_slot = tbase.active && tbase.slot == SlotW'(LastSlot);
+
+  always_comb begin
+    shadow_next = shadow_q;
+    if (write_ok) begin
+      unique case (reg_q)
+        RegLinkComp: begin
+          for (int l = 0; l < NumLinks; l++) begin
+            shadow_next.link_comp[l] = wdata[8*l+:LinkCompW];
+          end
+        end
+        RegScrub: begin
+          shadow_next.scrub_en = wdata[0];
+          shadow_next.scrub_period = wdata[5:4];
+        end
+        RegRebuildRate: shadow_next.rebuild_rate = wdata[3:0];
+        RegAccuse: begin
+          shadow_next.accuse_threshold = wdata[15:0];
+          shadow_next.accuse_window = wdata[19:16];
+        end
+        RegWatchdog: begin
+          shadow_next.cmd_watchdog   = wdata[7:0];
+          shadow_next.start_watchdog = wdata[15:8];
+        end
+        RegIrqSourceEnable: shadow_next.irq_enable = wdata;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (tbase.active && fstat.restart)) begin
+      shadow_q <= ConfigReset;
+      committed_q <= ConfigReset;
+    end else if (tbase.active) begin
+      shadow_q <= shadow_next;
+      if (last_slot) begin
+        committed_q <= shadow_next;
+      end
+    end
+  end
+
+  assign regcfg.link_comp = committed_q.link_comp;
+  assign regcfg.scrub_en = committed_q.scrub_en;
+  assign regcfg.scrub_period = committed_q.scrub_period;
+  assign regcfg.rebuild_rate = committed_q.rebuild_rate;
+  assign regcfg.accuse_threshold = committed_q.accuse_threshold;
+  assign regcfg.accuse_window = committed_q.accuse_window;
+  assign regcfg.cmd_watchdog = committed_q.cmd_watchdog;
+  assign regcfg.start_watchdog = committed_q.start_watchdog;
+  assign regcfg.irq_enable = committed_q.irq_enable;
+
+  // COMMAND
+  cmd_word_t cmd_q;
+  logic      cmd_write_q;
+  logic      cmd_write;
+
+  assign cmd_write = write_ok && reg_q == RegCmd;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (tbase.active && fstat.restart)) begin
+      cmd_q <= '0;
+      cmd_write_q <= 1'b0;
+    end else if (tbase.active) begin
+      cmd_write_q <= cmd_write;
+      if (cmd_write) begin
+        cmd_q <= '{
+            reserved: '0,
+            seq: wdata[15:8],
+            spare: '0,
+            target: wdata[5:4],
+            op: cmd_op_e'(wdata[3:0])
+        };
+      end
+    end
+  end
+
+  // A pulse that would land on the restart cycle is dropped with the rest of the command state.
+  assign regcfg.cmd_write = cmd_write_q & ~fstat.restart;
+  assign regcfg.cmd_word  = cmd_q;
+
+  // INTERRUPTS
+  irq_bits_t irq_status_q;
+  irq_bits_t irq_enable_q;
+  irq_bits_t irq_set;
+  irq_bits_t irq_clear;
+  logic      irq_q;
+  logic      delivered_q;
+
+  // The agreed requests are taken one slot after the delivery, because the exchange may load
+  // them in the delivery slot itself.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      delivered_q <= 1'b0;
+    end else if (tbase.active) begin
+      delivered_q <= sstat.deliver;
+    end
+  end
+
+  assign irq_set = {
+    fstat.ev_cmd_done,
+    fstat.ev_rebuild_done,
+    fstat.ev_include,
+    fstat.ev_exclude,
+    delivered_q ? sstat.irq_agreed : IrqW'(0)
+  };
+  assign irq_clear = (write_ok && reg_q == RegIrqStatus) ? wdata[IrqStatusW-1:0] : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (tbase.active && (fstat.restart || !fstat.cluster_run))) begin
+      irq_status_q <= '0;
+      irq_q <= 1'b0;
+    end else if (tbase.active) begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (tbase.active && fstat.restart)) begin
+      irq_enable_q <= '0;
+    end else if (tbase.active && write_ok && reg_q == RegIrqEnable) begin
+      irq_enable_q <= wdata[IrqStatusW-1:0];
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // AGREED HEALTH AND REPORT COPIES
+  logic [ NumChannels-1:0][    ApbDataW-1:0]               health_q;
+  logic [ NumChannels-1:0][ReportSlices-1:0][ApbDataW-1:0] report_q;
+  logic [ReportIndexW-1:0]                                 slice;
+
+  assign slice = tbase.frame[ReportIndexW-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (tbase.active && fstat.restart)) begin
+      health_q <= '0;
+      report_q <= '0;
+    end else if (tbase.active && agree.valid) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        health_q[c] <= ApbDataW'(agree.rec[c].health);
+        report_q[c][slice] <= agree.rec[c].report;
+      end
+    end
+  end
+
+  // READ DATA
+  data_t rdata;
+
+  always_comb begin
+    rdata = '0;
+    unique case (reg_q)
+      RegId: rdata = IdValue;
+      RegVersion: rdata = VersionValue;
+      RegLinkComp: begin
+        for (int l = 0; l < NumLinks; l++) begin
+          rdata[8*l+:LinkCompW] = shadow_q.link_comp[l];
+        end
+      end
+      RegScrub: begin
+        rdata[0]   = shadow_q.scrub_en;
+        rdata[5:4] = shadow_q.scrub_period;
+      end
+      RegRebuildRate: rdata[3:0] = shadow_q.rebuild_rate;
+      RegAccuse: begin
+        rdata[15:0]  = shadow_q.accuse_threshold;
+        rdata[19:16] = shadow_q.accuse_window;
+      end
+      RegWatchdog: begin
+        rdata[7:0]  = shadow_q.cmd_watchdog;
+        rdata[15:8] = shadow_q.start_watchdog;
+      end
+      RegIrqSourceEnable: rdata = shadow_q.irq_enable;
+      RegCmd: rdata = cmd_q;
+      RegCmdStatus: begin
+        rdata[0] = fstat.cmd_busy;
+        rdata[1] = fstat.cmd_failed;
+        rdata[15:8] = fstat.cmd_seq;
+      end
+      RegIrqStatus: rdata[IrqStatusW-1:0] = irq_status_q;
+      RegIrqEnable: rdata[IrqStatusW-1:0] = irq_enable_q;
+      RegIrqAgreed: rdata[IrqW-1:0] = sstat.irq_agreed;
+      RegFaultStatus: begin
+        rdata[NumChannels-1:0] = fstat.exclude;
+        rdata[4] = |fstat.exclude;
+        rdata[5] = fstat.adopted;
+        rdata[6] = fstat.cluster_run;
+        rdata[9:8] = fstat.start_state;
+      end
+      RegRebuildStatus: begin
+        rdata[0] = fstat.rebuild_active;
+        rdata[1] = fstat.rebuild_failed;
+        rdata[5:4] = fstat.rebuild_target;
+        rdata[15:8] = fstat.rebuild_progress;
+      end
+      RegFrame: rdata[FrameNumW-1:0] = tbase.frame;
+      RegDropCount: rdata[ErrCountW-1:0] = sstat.drop_count[sub_q[ChanW-1:0]];
+      RegHealth: rdata = health_q[sub_q[ChanW-1:0]];
+      RegReport: rdata = report_q[sub_q[SubW-1:ReportIndexW]][sub_q[ReportIndexW-1:0]];
+      default: rdata = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+    end else if (tbase.active && stage_q == AccessRead) begin
+      rdata_q <= error_q ? '0 : rdata;
+    end
+  end
+
+  // APB RESPONSE
+  // PREADY is gated by the reset itself, so it is low from the first reset cycle.
+  assign apb.pready  = rst_ni & respond;
+  assign apb.pslverr = rst_ni & respond & error_q;
+  assign apb.prdata  = rdata_q;
+
+  // Every readable value is agreed, so the channel number and the other time-base and
+  // record fields are not used.
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    channel_id_i,
+    tbase.frame_edge,
+    tbase.running,
+    tbase.started,
+    tbase.tx_ctrl,
+    tbase.tx_state,
+    tbase.tx_subframe,
+    agree.lost,
+    agree.rec,
+    apb.pprot[2:1]
+  };
+
+endmodule
