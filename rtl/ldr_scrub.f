@@ -1,0 +1,2 @@
+rtl/ldr_scrub_wb.sv
+rtl/ldr_scrub.sv
