@@ -8,10 +8,7 @@ module ldr_axi
     input logic             clk_i,
     input logic             rst_ni,
     input logic [ChanW-1:0] channel_id_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Restart flush of reintegration step 2, not built yet.
-    input logic             flush_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic             flush_i,       // restart, one active cycle in slot 0
 
     ldr_time_if.dst        tbase,
     ldr_sched_if.dst       sched,
@@ -48,6 +45,7 @@ module ldr_axi
       .rst_ni          (rst_ni),
       .active_i        (tbase.active),
       .started_i       (tbase.started),
+      .flush_i         (flush_i),
       .ar_kind_i       (sched.ar_kind),
       .req_kind_i      (sched.req_kind),
       .req_slot_i      (sched.req_slot),
@@ -90,6 +88,7 @@ module ldr_axi
       .channel_id_i     (channel_id_i),
       .active_i         (tbase.active),
       .started_i        (tbase.started),
+      .flush_i          (flush_i),
       .awid_i           (axi.awid),
       .awaddr_i         (axi.awaddr),
       .awlen_i          (axi.awlen),

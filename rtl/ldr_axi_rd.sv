@@ -11,6 +11,7 @@ module ldr_axi_rd
     // TIME BASE AND SCHEDULE
     input logic                   active_i,
     input logic                   started_i,
+    input logic                   flush_i,
     input slot_kind_e             ar_kind_i,
     input slot_kind_e             req_kind_i,
     input logic       [SlotW-1:0] req_slot_i,
@@ -115,7 +116,7 @@ module ldr_axi_rd
 
   // ISSUE
   // The open burst goes first, so an RMW read queued in the AR cycle waits behind it.
-  assign issue_slot = active_i && (req_kind_i == SlotProc);
+  assign issue_slot = active_i && !flush_i && (req_kind_i == SlotProc);
   assign issue_beat = issue_slot && cur_valid_q;
   assign issue_rmw = issue_slot && !cur_valid_q && rmw_valid_i;
 
@@ -132,7 +133,8 @@ module ldr_axi_rd
   assign queue_clear = (!cur_valid_q || (issue_slot && (cur_left_q == '0))) &&
       (!rmw_valid_i || (!rmw_multi_i && issue_slot && !cur_valid_q));
 
-  assign arready_o = rst_ni && active_i && started_i && (ar_kind_i == SlotProc) && queue_clear &&
+  assign arready_o = rst_ni && active_i && started_i && !flush_i && (ar_kind_i == SlotProc) &&
+      queue_clear &&
       (burst_count_q < (BurstPtrW + 1)'(BurstSlots)) && (credit_free >= ar_credits) &&
       !error_busy_q;
   assign ar_fire = arvalid_i && arready_o;
@@ -141,7 +143,9 @@ module ldr_axi_rd
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
     end else if (active_i) begin
-      if (ar_fire) begin
+      if (flush_i) begin
+        cur_valid_q <= 1'b0;
+      end else if (ar_fire) begin
         cur_valid_q <= 1'b1;
       end else if (issue_beat && (cur_left_q == '0)) begin
         cur_valid_q <= 1'b0;
@@ -186,6 +190,14 @@ module ldr_axi_rd
     end else if (active_i) begin
       ring_kind_q[ring_ptr_q] <= ring_kind_in;
       ring_ptr_q <= (ring_ptr_q == RingW'(ResultDelay - 1)) ? '0 : ring_ptr_q + 1'b1;
+      // Restart: read results still in flight are forgotten, RMW reads run to the end.
+      if (flush_i) begin
+        for (int i = 0; i < ResultDelay; i++) begin
+          if (ring_kind_q[i] != BeatRmw) begin
+            ring_kind_q[i] <= BeatNone;
+          end
+        end
+      end
     end
   end
 
@@ -223,6 +235,11 @@ module ldr_axi_rd
       rbuf_rd_q <= '0;
       rbuf_count_q <= '0;
       credit_used_q <= '0;
+    end else if (active_i && flush_i) begin
+      rbuf_wr_q <= '0;
+      rbuf_rd_q <= '0;
+      rbuf_count_q <= '0;
+      credit_used_q <= '0;
     end else if (active_i) begin
       if (result_beat) begin
         rbuf_wr_q <= (rbuf_wr_q == RbufPtrW'(RbufBeats - 1)) ? '0 : rbuf_wr_q + 1'b1;
@@ -251,6 +268,12 @@ module ldr_axi_rd
       burst_count_q <= '0;
       error_busy_q <= 1'b0;
       beat_q <= '0;
+    end else if (active_i && flush_i) begin
+      burst_wr_q <= '0;
+      burst_rd_q <= '0;
+      burst_count_q <= '0;
+      error_busy_q <= 1'b0;
+      beat_q <= '0;
     end else if (active_i) begin
       if (ar_fire) begin
         burst_wr_q <= burst_wr_q + 1'b1;
@@ -272,7 +295,8 @@ module ldr_axi_rd
 
   // R CHANNEL
   // An error burst has one buffer entry, and the output repeats it for every beat.
-  assign rvalid_o = rst_ni && (rbuf_count_q != '0);
+  // The cluster is in reset from the flush slot, so RVALID may fall without a handshake.
+  assign rvalid_o = rst_ni && !flush_i && (rbuf_count_q != '0);
   assign rid_o = burst_id_q[burst_rd_q];
   assign rdata_o = rbuf_data_q[rbuf_rd_q];
   assign rresp_o = rbuf_error_q[rbuf_rd_q] ? RespSlverr : RespOkay;

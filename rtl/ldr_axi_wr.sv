@@ -12,6 +12,7 @@ module ldr_axi_wr
     // TIME BASE
     input logic active_i,
     input logic started_i,
+    input logic flush_i,
 
     // AW CHANNEL
     input  logic [     IdW-1:0] awid_i,
@@ -117,6 +118,11 @@ module ldr_axi_wr
   logic [WordIndexW:0] rmw_count_q;
   logic rmw_push;
 
+  // RESTART FLUSH
+  logic [WordSlots-1:0] rmw_waiting;  // RMWs whose exchange read is not yet issued
+  logic [WordSlots-1:0] flush_drop;
+  logic w_partial;
+
   // B RESPONSE
   logic [WriteBursts-1:0] burst_busy;
   logic [WriteTagW-1:0] b_tag;
@@ -127,7 +133,7 @@ module ldr_axi_wr
   logic [1:0] bresp_q;
 
   // AW HANDSHAKE
-  assign awready_o = rst_ni && active_i && started_i &&
+  assign awready_o = rst_ni && active_i && started_i && !flush_i &&
       ((aw_ptr_q - b_ptr_q) != (WriteTagW + 1)'(WriteBursts));
   assign aw_fire = awvalid_i && awready_o;
 
@@ -154,12 +160,14 @@ module ldr_axi_wr
   assign merge_hit = merge_valid_q && !merge_closed_q && (merge_addr_q == w_word);
 
   // Error bursts are drained without touching the merge stage.
-  assign wready_o = rst_ni && active_i && started_i && w_open &&
+  assign wready_o = rst_ni && active_i && started_i && !flush_i && w_open &&
       (w_error || !merge_valid_q || merge_hit || emit_ok);
   assign w_fire = wvalid_i && wready_o;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      w_first_q <= 1'b1;
+    end else if (active_i && flush_i) begin
       w_first_q <= 1'b1;
     end else if (w_fire) begin
       w_first_q <= wlast_i;
@@ -182,12 +190,14 @@ module ldr_axi_wr
   // A word waits while any table entry holds the same word, so that the writes to one word
   // reach the write queue in AXI order.
   assign emit_ok = (merge_strb_q == '0) || (!hazard && free_any);
-  assign emit = active_i && merge_valid_q && emit_ok &&
+  assign emit = active_i && !flush_i && merge_valid_q && emit_ok &&
       (merge_closed_q || (w_fire && !w_error && !merge_hit));
   assign alloc = emit && (merge_strb_q != '0);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      merge_valid_q <= 1'b0;
+    end else if (active_i && flush_i && !merge_closed_q) begin
       merge_valid_q <= 1'b0;
     end else if (w_fire && !w_error) begin
       merge_valid_q <= 1'b1;
@@ -288,6 +298,11 @@ module ldr_axi_wr
       if (push_fire) begin
         word_valid_q[push_index] <= 1'b0;
       end
+      for (int i = 0; i < WordSlots; i++) begin
+        if (flush_i && flush_drop[i]) begin
+          word_valid_q[i] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -306,7 +321,7 @@ module ldr_axi_wr
     end
   end
 
-  assign wr_valid_o = rst_ni && active_i && push_any;
+  assign wr_valid_o = rst_ni && active_i && !flush_i && push_any;
   assign wr_addr_o  = word_addr_q[push_index];
   assign wr_share_o = word_share_q[push_index];
 
@@ -324,6 +339,10 @@ module ldr_axi_wr
       rmw_wr_q <= '0;
       rmw_rd_q <= '0;
       rmw_count_q <= '0;
+    end else if (active_i && flush_i) begin
+      rmw_wr_q <= '0;
+      rmw_rd_q <= '0;
+      rmw_count_q <= '0;
     end else if (active_i) begin
       if (rmw_push) begin
         rmw_wr_q <= rmw_wr_q + 1'b1;
@@ -338,13 +357,36 @@ module ldr_axi_wr
   assign rmw_valid_o = (rmw_count_q != '0);
   assign rmw_multi_o = (rmw_count_q > (WordIndexW + 1)'(1));
   assign rmw_index_o = rmw_fifo_q[rmw_rd_q];
-  assign rmw_addr_o = word_addr_q[rmw_fifo_q[rmw_rd_q]];
+  assign rmw_addr_o  = word_addr_q[rmw_fifo_q[rmw_rd_q]];
+
+  // RESTART FLUSH
+  // RMWs still waiting for their exchange read and the words of a partly received burst are
+  // dropped. RMWs whose read is in flight and the full words of complete bursts are pushed.
+  always_comb begin
+    rmw_waiting = '0;
+    for (int i = 0; i < WordSlots; i++) begin
+      if ((WordIndexW + 1)'(i) < rmw_count_q) begin
+        rmw_waiting[rmw_fifo_q[WordIndexW'(rmw_rd_q+WordIndexW'(i))]] = 1'b1;
+      end
+    end
+  end
+
+  assign w_partial = w_open && !w_first_q;
+
+  for (genvar i = 0; i < WordSlots; i++) begin : g_flush
+    assign flush_drop[i] = rmw_waiting[i] ||
+        (w_partial && (word_tag_q[i] == w_tag) && (word_strb_q[i] == '1));
+  end
 
   // BURST POINTERS
   assign b_tag = b_ptr_q[WriteTagW-1:0];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      aw_ptr_q <= '0;
+      w_ptr_q  <= '0;
+      b_ptr_q  <= '0;
+    end else if (active_i && flush_i) begin
       aw_ptr_q <= '0;
       w_ptr_q  <= '0;
       b_ptr_q  <= '0;
@@ -402,6 +444,8 @@ module ldr_axi_wr
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       bvalid_q <= 1'b0;
+    end else if (active_i && flush_i) begin
+      bvalid_q <= 1'b0;
     end else if (active_i) begin
       if (b_ready && (!bvalid_q || b_fire)) begin
         bvalid_q <= 1'b1;
@@ -418,7 +462,7 @@ module ldr_axi_wr
     end
   end
 
-  assign bvalid_o = rst_ni && bvalid_q;
+  assign bvalid_o = rst_ni && !flush_i && bvalid_q;
   assign bid_o = bid_q;
   assign bresp_o = bresp_q;
 

@@ -133,8 +133,45 @@ Reset and start
 
 Every control register is reset synchronously by ``rst_ni``. ARREADY, AWREADY, WREADY,
 RVALID, BVALID and the share requests are low while ``rst_ni`` is low, and the ready
-signals are also low while ``tbase.started`` is low. ``flush_i`` (the restart flush of
-reintegration) is not implemented yet and is ignored.
+signals are also low while ``tbase.started`` is low.
+
+Restart flush
+-------------
+
+``flush_i`` is the restart event. It is high for one active cycle, in slot 0 of the
+frame after the restart edge, and ``tbase.started`` is low from that slot on. The
+cluster is in reset from the same slot, so the unit may drop RVALID and BVALID without
+a handshake. In the flush cycle ARREADY, AWREADY, WREADY, RVALID, BVALID and both share
+requests are low, and at its end the unit is left as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - after the flush
+   * - R buffer, read burst list, credits, open burst, error-burst flag, beat counter
+     - empty, all 48 credits free
+   * - result ring
+     - read and error beats forgotten, so their results are never written to the R
+       buffer; RMW reads kept
+   * - AW, W and B pointers, BVALID
+     - reset, so every B response of an accepted burst is discarded and the rest of a
+       partly received burst is never accepted
+   * - RMW read queue
+     - empty, and the RMWs in it, whose exchange read was not issued, are dropped
+   * - word table
+     - RMWs whose exchange read is in flight or done are kept, merge and are pushed as
+       usual; full words of the partly received burst are dropped; full words of
+       completely received bursts are kept and pushed
+   * - merge register
+     - dropped unless it holds the closed last word of a complete burst, which goes on
+       to the word table
+
+The partly received burst is the oldest accepted burst that has taken some but not all
+of its W beats. Words that are kept are pushed within a few slots, long before the
+clusters start again, and they count for no B response. The first AR or AW after
+``tbase.started`` rises again is taken in its first processor slot and answered exactly
+as after a reset (31 slots to the first beat, B in AW order from the new burst on).
 
 Verification
 ------------
@@ -146,7 +183,11 @@ this is exactly the constant latency. It also checks R and B stability until the
 handshake, credit accounting (reserved credits equal buffered beats plus beats in the
 ring plus beats still to issue), RLAST placement, the single-entry-per-word rule of the
 word table, that share reads are issued only in processor slots, that results come from
-the recorded slot, and quiet ports in reset and before start.
+the recorded slot, and quiet ports in reset and before start. At a flush the monitor and
+its shadow counts start again from empty. ``a_flush_quiet`` requires every handshake and
+request to be low in the flush cycle, and ``a_flush_clean`` requires, in the next active
+cycle, no credits in use, an empty R buffer, burst list, ring count and RMW queue, no
+open burst, the write pointers at zero, no write burst half received and BVALID low.
 
 The testbench (``dv/axi/ldr_axi_tb.sv``) models the schedule of a 512-cycle frame with
 marker, command-phase, scrub and random rebuild slots, 0 to 2 slack cycles per frame and,
@@ -183,6 +224,14 @@ cover the data and the parity channels.
      - four resets in random traffic, an access in the first cycle after reset, and
        requests held while the clusters have not started
      - passes
+   * - ``axi_flush``
+     - a flush in mid read burst with RREADY mostly low and more bursts queued, in mid
+       write burst after half of the beats with the write queue held, and with an RMW
+       read in flight; each is followed by a read and a write held during the restart and
+       taken in the first cycle after ``tbase.started`` rises. It checks that no R beat
+       or B response of an old request appears, that no word of the half-received burst
+       is pushed, and that the RMW in flight is written
+     - passes
    * - ``axi_random`` (seeds 1 to 4)
      - random reads and writes of every size with random strobes on 48 words, error bursts,
        R, B and write-queue backpressure, stall cycles
@@ -195,7 +244,8 @@ cover the data and the parity channels.
      - the same properties unbounded (abc pdr)
      - not closed, see below
 
-The proof harness (``dv/axi/ldr_axi_fv.sv``) leaves free the AR requests, the slot kinds,
+The proof harness (``dv/axi/ldr_axi_fv.sv``) ties ``flush_i`` low, so the flush is
+covered in simulation only. It leaves free the AR requests, the slot kinds,
 the active cycles, ``tbase.started``, RREADY and the decode status. It answers every share
 read with a result exactly 29 active cycles later. The request kind of a slot equals the AR
 kind of the slot before it, as in the schedule. The RMW request queue, as seen by the read
@@ -216,8 +266,10 @@ therefore rests on the simulation measurement of every first beat and on the
 Limitations
 -----------
 
-* ``flush_i`` is not implemented, so a restart edge does not yet discard beats, B
-  responses or partly received write bursts.
+* A word of the flushed traffic that is still waiting for ``wr_ready`` keeps the B tag
+  of its old burst. If the clusters started again before it is pushed, it would hold
+  back the B response of a new burst with the same tag. The restart hold of 18 frames
+  makes this impossible in the chip.
 * WLAST ends a write burst. A W channel whose WLAST disagrees with AWLEN is not
   detected.
 * A merged word with no strobe bit set is dropped, so it costs no slot and no write.

@@ -77,6 +77,7 @@ module ldr_axi_fv
       .channel_id_i  (2'd2),
       .active_i      (active_i),
       .started_i     (started_i),
+      .flush_i       (1'b0),
       .ar_kind_i     (ar_proc_i ? SlotProc : SlotScrub),
       .req_kind_i    (req_proc_q ? SlotProc : SlotScrub),
       .req_slot_i    ('0),

@@ -16,6 +16,7 @@ module ldr_axi_tb;
   logic [ChanW-1:0] chan;
   logic active;
   logic started;
+  logic flush;
   slot_kind_e ar_kind;
   slot_kind_e req_kind;
   logic [SlotW-1:0] req_slot;
@@ -74,6 +75,7 @@ module ldr_axi_tb;
       .channel_id_i  (chan),
       .active_i      (active),
       .started_i     (started),
+      .flush_i       (flush),
       .ar_kind_i     (ar_kind),
       .req_kind_i    (req_kind),
       .req_slot_i    (req_slot),
@@ -466,6 +468,8 @@ module ldr_axi_tb;
       p.data = v.value;
       p.poison = v.poison;
       pend.push_back(p);
+      n_share_reads++;
+      last_share_read = act;
     end
 
     // pushes into the write queue
@@ -619,6 +623,14 @@ module ldr_axi_tb;
       next_slot = (next_slot + 1) % FrameSlots;
       if (next_slot == 0) slack_left = $urandom_range(2);
     end
+    // The restart flush takes slot 0, and the cluster is in reset from that slot.
+    flush = 1'b0;
+    if (active && slot_q == 0 && flush_req) begin
+      flush = 1'b1;
+      flush_req = 1'b0;
+      started = 1'b0;
+      model_flush();
+    end
     req_kind = kind_table[(slot_q+ReqToTx)%FrameSlots];
     ar_kind  = kind_table[(slot_q+ArToTx)%FrameSlots];
     req_slot = SlotW'((slot_q + ReqToTx) % FrameSlots);
@@ -732,6 +744,104 @@ module ldr_axi_tb;
   task automatic release_reset();
     #1;
     rst_n = 1'b1;
+  endtask
+
+  // RESTART FLUSH
+  // Beats and B responses of accepted requests are gone, and the master is in reset. Share
+  // reads in flight are still answered, so RMWs past their read can finish.
+  bit flush_req;
+  int n_flushes;
+  int n_share_reads;
+  longint last_share_read;
+  bit read_in_flight;
+
+  function automatic void model_flush();
+    op_q.delete();
+    ar_drive.delete();
+    rd_exp.delete();
+    aw_drive.delete();
+    w_drive.delete();
+    b_exp.delete();
+    arvalid = 1'b0;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    arready_seen = 1'b0;
+    aw_seen = 1'b0;
+    w_seen = 1'b0;
+    last_r_fire = -1000;
+    read_in_flight = (act - last_share_read) < ResultSlots;
+    n_flushes++;
+  endfunction
+
+  task automatic flush_at_edge();
+    flush_req = 1'b1;
+    while (flush_req) @(posedge clk);
+  endtask
+
+  // The clusters stay in reset past the pipeline depth, then the first access must be taken
+  // in the first cycle after started rises and answered like one after reset.
+  task automatic access_after_flush(int word);
+    repeat (2 * (ReadLatency + 10)) @(posedge clk);
+    rd(AxiAddrW'(word * 8), 1, 3, 1, 11);
+    wr(AxiAddrW'(word * 8 + 8), 0, 3, 1, 12, StrbFull);
+    rd(AxiAddrW'(word * 8 + 8), 0, 3, 1, 13);
+    repeat (10) @(posedge clk);
+    #1;
+    started = 1'b1;
+    first_access_pending = 1'b1;
+    wait_idle(4000);
+    if (first_access_pending) $fatal(1, "%s: first access after the flush never taken", test_name);
+  endtask
+
+  task automatic test_flush();
+    int word;
+    int reads_before;
+
+    // mid read burst, with writes and more reads behind it
+    p_rready = 5;
+    rd(22'h1000, 15, 3, 1, 1);
+    rd(22'h1100, 7, 3, 1, 2);
+    wr(22'h1200, 3, 3, 1, 3, StrbFull);
+    rd(22'h1180, 3, 3, 1, 4);
+    while (n_beats == 0 || rd_exp.size() == 0) @(posedge clk);
+    while (!(active && slot_q == FrameSlots - 20)) @(posedge clk);
+    reads_before = n_share_reads;
+    rd(22'h1040, 3, 3, 1, 9);
+    while (n_share_reads == reads_before) @(posedge clk);
+    flush_at_edge();
+    if (!read_in_flight) $fatal(1, "%s: no read result was in flight at the flush", test_name);
+    p_rready = 100;
+    access_after_flush(32'h1300 / 8);
+
+    // mid write burst, half of the beats sent, with the write queue held
+    p_wr_ready = 0;
+    word = 32'h1400 / 8;
+    build_write(22'h1400, 7, 3, 1, 5, StrbFull, -1);
+    repeat (4) void'(w_drive.pop_back());
+    while (aw_drive.size() != 0 || w_drive.size() != 0) @(posedge clk);
+    repeat (3) @(posedge clk);
+    flush_at_edge();
+    for (int i = 0; i < 8; i++) wq.delete(word + i);
+    p_wr_ready = 100;
+    access_after_flush(32'h1500 / 8);
+    rd(22'h1400, 7, 3, 1, 6);
+    wait_idle(4000);
+
+    // RMW whose exchange read is in flight at the edge
+    word = 32'h1600 / 8;
+    while (!(active && slot_q == FrameSlots - 24)) @(posedge clk);
+    reads_before = n_share_reads;
+    wr(22'h1603, 0, 0, 1, 7, StrbLanes);
+    while (n_share_reads == reads_before) @(posedge clk);
+    flush_at_edge();
+    if (!wq.exists(word) || wq[word].size() == 0)
+      $fatal(1, "%s: RMW finished before the flush, the case is not covered", test_name);
+    access_after_flush(32'h1700 / 8);
+    if (wq.exists(word) && wq[word].size() != 0)
+      $fatal(1, "%s: RMW in flight at the flush was not written", test_name);
+    rd(22'h1600, 0, 3, 1, 8);
+    wait_idle(4000);
+    if (n_flushes != 3) $fatal(1, "%s: %0d flushes taken", test_name, n_flushes);
   endtask
 
   // RANDOM TRAFFIC
@@ -909,6 +1019,12 @@ module ldr_axi_tb;
     p_stall = 0;
     strict_latency = 1'b0;
     first_access_pending = 1'b0;
+    flush = 1'b0;
+    flush_req = 1'b0;
+    n_flushes = 0;
+    n_share_reads = 0;
+    last_share_read = 0;
+    read_in_flight = 1'b0;
     cycle = 0;
     act = 0;
     epoch = 0;
@@ -961,6 +1077,7 @@ module ldr_axi_tb;
         p_stall = 3;
         test_random(1500);
       end
+      "axi_flush": test_flush();
       "axi_reset": begin
         p_rready   = 80;
         p_bready   = 80;

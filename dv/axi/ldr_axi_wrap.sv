@@ -11,6 +11,7 @@ module ldr_axi_wrap
     // TIME BASE AND SCHEDULE
     input logic                   active_i,
     input logic                   started_i,
+    input logic                   flush_i,
     input slot_kind_e             ar_kind_i,
     input slot_kind_e             req_kind_i,
     input logic       [SlotW-1:0] req_slot_i,
@@ -155,7 +156,7 @@ module ldr_axi_wrap
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .channel_id_i(channel_id_i),
-      .flush_i     (1'b0),
+      .flush_i     (flush_i),
       .tbase       (tbase),
       .sched       (sched),
       .axi         (axi),

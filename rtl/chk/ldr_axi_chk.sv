@@ -10,6 +10,7 @@ module ldr_axi_chk
 
     input logic       active,
     input logic       started,
+    input logic       flush,
     input slot_kind_e req_kind,
 
     input logic [     IdW-1:0] awid,
@@ -57,7 +58,12 @@ module ldr_axi_chk
     // WRITE FRONT END STATE
     input logic       [WordSlots-1:0] word_valid,
     input word_addr_t                 word_addr [WordSlots],
-    input logic       [ WordIndexW:0] rmw_count
+    input logic       [ WordIndexW:0] rmw_count,
+    input logic       [  WriteTagW:0] aw_ptr,
+    input logic       [  WriteTagW:0] w_ptr,
+    input logic       [  WriteTagW:0] b_ptr,
+    input logic                       w_first,
+    input logic                       bvalid_reg
 );
 
   localparam int unsigned AgeW = 6;
@@ -93,6 +99,11 @@ module ldr_axi_chk
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      mon_wr_q <= '0;
+      mon_rd_q <= '0;
+      mon_count_q <= '0;
+      mon_beat_q <= '0;
+    end else if (active && flush) begin
       mon_wr_q <= '0;
       mon_rd_q <= '0;
       mon_count_q <= '0;
@@ -135,6 +146,8 @@ module ldr_axi_chk
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ring_beats_q <= '0;
+    end else if (active && flush) begin
+      ring_beats_q <= '0;
     end else if (active) begin
       ring_beats_q <= ring_beats_q + CreditW'(issue_beat) - CreditW'(result_beat);
     end
@@ -175,8 +188,9 @@ module ldr_axi_chk
     b_payload_q <= {bid, bresp};
   end
 
-  assign hold_ok = (!r_hold_q || (rvalid && (r_payload_q == r_payload))) &&
-      (!b_hold_q || (bvalid && (b_payload_q == {bid, bresp})));
+  // RVALID and BVALID may fall at a flush, because the cluster is in reset from that slot.
+  assign hold_ok = flush || ((!r_hold_q || (rvalid && (r_payload_q == r_payload))) &&
+      (!b_hold_q || (bvalid && (b_payload_q == {bid, bresp}))));
 
   // WRITE ORDER
   // At most one table entry per word, so writes to a word are pushed in AXI order.
@@ -204,6 +218,23 @@ module ldr_axi_chk
   assign result_due = (ring_kind == 2'd1) || (ring_kind == 2'd3);
   assign slot_ok = !rd_valid || (active && (req_kind == SlotProc));
 
+  // RESTART FLUSH
+  // In the active cycle after a flush nothing of the requests accepted before it is left.
+  logic flushed_q;
+  logic flush_ok;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flushed_q <= 1'b0;
+    end else if (active) begin
+      flushed_q <= flush;
+    end
+  end
+
+  assign flush_ok = !active || !flushed_q || ((credit_used == '0) && (rbuf_count == '0) &&
+      (burst_count == '0) && !cur_valid && (ring_beats_q == '0) && (rmw_count == '0) &&
+      (aw_ptr == '0) && (w_ptr == '0) && (b_ptr == '0) && w_first && !bvalid_reg && !rvalid);
+
   // PROOF PROPERTIES
   // One expression each, so that the proof front end and the simulator read the same text.
   a_latency :
@@ -224,6 +255,11 @@ module ldr_axi_chk
   assert property (@(posedge clk_i) !rst_ni || slot_ok);
   a_result_match :
   assert property (@(posedge clk_i) !rst_ni || !active || !result_due || result_match);
+  a_flush_clean :
+  assert property (@(posedge clk_i) !rst_ni || flush_ok);
+  a_flush_quiet :
+  assert property (@(posedge clk_i) !rst_ni || !active || !flush ||
+      (!arready && !awready && !wready && !rvalid && !bvalid && !rd_valid && !wr_valid));
   a_reset_quiet :
   assert property (@(posedge clk_i) rst_ni ||
       (!arready && !awready && !wready && !rvalid && !bvalid && !rd_valid && !wr_valid));
@@ -238,12 +274,12 @@ module ldr_axi_chk
 
   a_r_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rvalid && !r_fire) |=>
-      (rvalid && $stable(
+      flush || (rvalid && $stable(
       {rid, rdata, rresp, rlast}
   )));
   a_b_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (bvalid && !b_fire) |=>
-      (bvalid && $stable(
+      flush || (bvalid && $stable(
       {bid, bresp}
   )));
   a_r_idle :
@@ -255,17 +291,17 @@ module ldr_axi_chk
   // Environment rules that the testbench must keep.
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (arvalid && !ar_fire) |=>
-      (arvalid && $stable(
+      flush || (arvalid && $stable(
       {arid, araddr, arlen, arsize, arburst}
   )));
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (awvalid && !aw_fire) |=>
-      (awvalid && $stable(
+      flush || (awvalid && $stable(
       {awid, awaddr, awlen, awsize, awburst}
   )));
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wvalid && !(active && wready)) |=>
-      wvalid);
+      flush || wvalid);
 `endif
 
 endmodule
@@ -277,6 +313,7 @@ bind ldr_axi ldr_axi_chk #(
     .rst_ni      (rst_ni),
     .active      (tbase.active),
     .started     (tbase.started),
+    .flush       (flush_i),
     .req_kind    (sched.req_kind),
     .awid        (axi.awid),
     .awaddr      (axi.awaddr),
@@ -318,5 +355,10 @@ bind ldr_axi ldr_axi_chk #(
     .burst_count (u_rd.burst_count_q),
     .word_valid  (u_wr.word_valid_q),
     .word_addr   (u_wr.word_addr_q),
-    .rmw_count   (u_wr.rmw_count_q)
+    .rmw_count   (u_wr.rmw_count_q),
+    .aw_ptr      (u_wr.aw_ptr_q),
+    .w_ptr       (u_wr.w_ptr_q),
+    .b_ptr       (u_wr.b_ptr_q),
+    .w_first     (u_wr.w_first_q),
+    .bvalid_reg  (u_wr.bvalid_q)
 );
