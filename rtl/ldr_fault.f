@@ -1,0 +1,2 @@
+rtl/ldr_fault_cap.sv
+rtl/ldr_fault.sv
