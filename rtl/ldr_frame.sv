@@ -8,7 +8,7 @@ module ldr_frame
     input logic             clk_i,
     input logic             rst_ni,
     input logic [ChanW-1:0] channel_id_i,
-    input logic             init_busy_i,
+    input logic             cluster_run_i,
 
     ldr_cfg_if.dst          cfg,
     ldr_marker_if.frame_clk marker0,
@@ -48,10 +48,6 @@ module ldr_frame
   logic                                       lonely_d;
   logic        [  LonelyW-1:0]                lonely_frames_q;
   logic        [  LonelyW-1:0]                lonely_frames_d;
-  logic                                       power_up_q;
-  logic                                       power_up_d;
-  logic                                       started_q;
-  logic                                       started_d;
   logic        [      TsW-1:0]                now_q;
   logic        [  OffsetW-1:0]                jump_q;
 
@@ -210,17 +206,10 @@ module ldr_frame
   // ANNOUNCEMENTS
   logic [1:0] announced;
 
-  logic [1:0] remote_started;
-  logic [1:0] remote_running;
-
   always_comb begin
     announced = '0;
-    remote_started = '0;
-    remote_running = '0;
     for (int l = 0; l < NumLinks; l++) begin
       announced = announced + 2'(fresh[l] & state_announced(state[l]));
-      remote_started = remote_started + 2'(fresh[l] & (state[l] == StateStarted));
-      remote_running = remote_running + 2'(fresh[l] & state_running(state[l]));
     end
   end
 
@@ -246,13 +235,11 @@ module ldr_frame
   // delay does not shift the adopted edge.
   logic [ NumLinks-1:0] pair_framed;
   logic [ NumLinks-1:0] pair_running;
-  logic [ NumLinks-1:0] pair_started;
   logic                 join_framed_ok;
   logic                 join_running_ok;
   logic                 join_hit;
   logic                 join_q;
   logic                 join_running_q;
-  logic                 join_started_q;
   logic [      TsW-1:0] join_ts_q;
   logic [FrameNumW-1:0] join_frame_q;
   logic [      TsW-1:0] join_link_ts;
@@ -280,7 +267,6 @@ module ldr_frame
   always_comb begin
     pair_framed = '0;
     pair_running = '0;
-    pair_started = '0;
     join_link_ts = rec_ts[0];
     join_link_frame = rec_frame[0];
     for (int l = NumLinks - 1; l >= 0; l--) begin
@@ -288,7 +274,6 @@ module ldr_frame
         if (agree[l][k]) begin
           pair_framed[l] = 1'b1;
           pair_running[l] |= state_running(rec_state[l]) & state_running(rec_state[k]);
-          pair_started[l] |= (rec_state[l] == StateStarted) & (rec_state[k] == StateStarted);
         end
       end
       if (pair_framed[l] & (join_framed_ok | pair_running[l])) begin
@@ -307,13 +292,11 @@ module ldr_frame
     if (!rst_ni) begin
       join_q <= 1'b0;
       join_running_q <= 1'b0;
-      join_started_q <= 1'b0;
       join_ts_q <= '0;
       join_frame_q <= '0;
     end else begin
       join_q <= join_hit;
       join_running_q <= |pair_running;
-      join_started_q <= |pair_started;
       join_ts_q <= join_link_ts;
       join_frame_q <= join_link_frame;
     end
@@ -352,8 +335,6 @@ module ldr_frame
     lock_pending_d = lock_pending_q;
     lonely_d = lonely_q;
     lonely_frames_d = lonely_frames_q;
-    power_up_d = power_up_q;
-    started_d = started_q;
 
     if (join_apply) begin
       mode_d = ModeCoarse;
@@ -364,8 +345,6 @@ module ldr_frame
       lock_pending_d = join_running_q;
       lonely_d = 1'b0;
       lonely_frames_d = '0;
-      power_up_d = ~join_started_q;
-      started_d = 1'b0;
     end else begin
       unique case (mode_q)
         ModeListen: begin
@@ -385,7 +364,6 @@ module ldr_frame
             slack_d = 2'd1;
             rounds_d = '0;
             lock_pending_d = 1'b0;
-            power_up_d = 1'b1;
           end
         end
 
@@ -419,17 +397,6 @@ module ldr_frame
               lonely_d = 1'b0;
               lonely_frames_d = '0;
             end
-            if ((mode_d == ModeLocked) & power_up_q & ~init_busy_i & (frame_d[1:0] == 2'd0)
-                & (remote_running >= 2'd2)) begin
-              started_d = 1'b1;
-            end
-
-            // Two remotes that already released their clusters show that this channel missed the
-            // power-up start, so it keeps its cluster stopped like a late joiner.
-            if (~started_q & (remote_started >= 2'd2)) begin
-              power_up_d = 1'b0;
-              started_d  = 1'b0;
-            end
           end
 
           // A channel that nobody supports for several frames gives up its frame and listens
@@ -443,8 +410,6 @@ module ldr_frame
             lock_pending_d = 1'b0;
             lonely_d = 1'b0;
             lonely_frames_d = '0;
-            power_up_d = 1'b0;
-            started_d = 1'b0;
           end
         end
       endcase
@@ -462,8 +427,6 @@ module ldr_frame
       lock_pending_q <= 1'b0;
       lonely_q <= 1'b0;
       lonely_frames_q <= '0;
-      power_up_q <= 1'b0;
-      started_q <= 1'b0;
       now_q <= '0;
     end else begin
       mode_q <= mode_d;
@@ -475,19 +438,19 @@ module ldr_frame
       lock_pending_q <= lock_pending_d;
       lonely_q <= lonely_d;
       lonely_frames_q <= lonely_frames_d;
-      power_up_q <= power_up_d;
-      started_q <= started_d;
       now_q <= now_q + 1'b1;
     end
   end
 
   // TIME BASE OUTPUTS
   logic             running_d;
+  logic             started_d;
   logic             active_d;
   ctrl_kind_e       tx_ctrl_d;
   logic       [3:0] tx_state_d;
 
   assign running_d = (mode_d == ModeLocked);
+  assign started_d = running_d & cluster_run_i;
   assign active_d  = running_d & (pos_d <= LastSlot);
 
   always_comb begin

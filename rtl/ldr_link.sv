@@ -2,7 +2,9 @@
 module ldr_link
   import ldr_pkg::*;
   import ldr_link_pkg::*;
-(
+#(
+    parameter int unsigned FrameCycles = FrameCyclesFull
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic rx_clk_i,
@@ -19,9 +21,17 @@ module ldr_link
     input  logic [FlitW-1:0] rx_data_i
 );
 
+  localparam int unsigned QuietW = $clog2(QuietFlits + 1);
+
   // TRANSMIT
-  ctrl_payload_t    tx_ctrl_payload;
-  logic [FlitW-1:0] tx_data_q;
+  // After every core reset the line stays at zero for QuietFlits cycles, so that the peers
+  // lose alignment even when the reset is shorter than their loss count.
+  ctrl_payload_t                tx_ctrl_payload;
+  ctrl_payload_t                tx_idle_payload;
+  logic          [   FlitW-1:0] tx_data_q;
+  logic          [PayloadW-1:0] tx_key;
+  logic          [PayloadW-1:0] tx_key_q;
+  logic          [  QuietW-1:0] quiet_q;
 
   assign tx_ctrl_payload = '{
           kind: tbase.tx_ctrl,
@@ -29,12 +39,30 @@ module ldr_link
           state: tbase.tx_state,
           subframe: tbase.tx_subframe
       };
+  assign tx_idle_payload = {CtrlIdle, tx_key[PayloadW-$bits(ctrl_kind_e)-1:0]};
+  assign tx_key = (tbase.active && tbase.slot[PosW-1:0] == '0) ? ScramblerSeed : tx_key_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      tx_key_q <= ScramblerSeed;
+      quiet_q  <= QuietW'(QuietFlits);
+    end else begin
+      if (tbase.active || tbase.tx_ctrl == CtrlIdle) begin
+        tx_key_q <= scrambler_step(tx_key);
+      end
+      if (quiet_q != '0) begin
+        quiet_q <= quiet_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || quiet_q != '0) begin
       tx_data_q <= '0;
     end else if (tbase.tx_ctrl == CtrlNone) begin
-      tx_data_q <= make_flit(tx.payload, 1'b0);
+      tx_data_q <= make_flit(tx.payload ^ tx_key, 1'b0);
+    end else if (tbase.tx_ctrl == CtrlIdle) begin
+      tx_data_q <= make_flit(tx_idle_payload, 1'b1);
     end else begin
       tx_data_q <= make_flit(tx_ctrl_payload, 1'b1);
     end
@@ -44,7 +72,7 @@ module ldr_link
 
   // Time-base fields that the link does not need.
   logic unused_tbase;
-  assign unused_tbase = ^{tbase.slot, tbase.frame_edge, tbase.running, tbase.started};
+  assign unused_tbase = ^{tbase.slot[SlotW-1:PosW], tbase.frame_edge, tbase.running, tbase.started};
 
   // RECEIVE HALF
   logic                         wr_en;
@@ -57,7 +85,9 @@ module ldr_link
   logic                         rx_in_sync;
   logic         [CrcCountW-1:0] rx_crc_count_next;
 
-  ldr_link_rx u_rx (
+  ldr_link_rx #(
+      .FrameCycles(FrameCycles)
+  ) u_rx (
       .rx_clk_i        (rx_clk_i),
       .rx_rst_ni       (rx_rst_ni),
       .rx_valid_i      (rx_valid_i),
@@ -142,7 +172,9 @@ module ldr_link
 
   // MARKER ARRIVAL
   // The toggle is ignored for a few cycles after a core reset, while the synchronizer and
-  // its edge detector fill, so that an old toggle level does not read as an arrival.
+  // its edge detector fill, so that an old toggle level does not read as an arrival. A
+  // marker inferred from a lost one gives its frame a base but is no arrival, because its
+  // time is one flit late.
   logic          [PrimeW-1:0] prime_q;
   logic                       primed;
   logic                       toggle_seen_q;
@@ -162,11 +194,11 @@ module ldr_link
       marker_q      <= '0;
     end else begin
       toggle_seen_q <= marker_toggle;
-      arrive_q      <= marker_new;
+      arrive_q      <= marker_new & rx_marker_hold.seen;
       if (!primed) begin
         prime_q <= prime_q + 1'b1;
       end
-      if (marker_new) begin
+      if (marker_new && rx_marker_hold.seen) begin
         marker_q <= '{
             kind: rx_marker_hold.kind,
             frame: rx_marker_hold.frame,

@@ -25,6 +25,35 @@ package ldr_link_pkg;
   localparam int unsigned PrimeCycles = 3;
   localparam int unsigned PrimeW = 2;
 
+  // SCRAMBLER
+  // Data payloads are XORed with word (slot mod 256) of an m-sequence of x^32 + x^22 + x^2 +
+  // x + 1, and idle flits carry the running word, so the line looks random for any payload.
+  localparam logic [PayloadW-1:0] ScramblerSeed = 32'h9E37_79B9;
+  localparam int unsigned QuietFlits = LossFlits;  // zero flits sent after a core reset
+
+  function automatic logic [PayloadW-1:0] scrambler_step(input logic [PayloadW-1:0] key);
+    logic [PayloadW-1:0] bits;
+    bits = key;
+    for (int i = 0; i < PayloadW; i++) begin
+      bits = {bits[PayloadW-2:0], bits[PayloadW-1] ^ bits[PayloadW-2] ^ bits[PayloadW-3] ^ bits[9]};
+    end
+    return bits;
+  endfunction
+
+  localparam logic [PayloadW-1:0] ScramblerFirst = scrambler_step(ScramblerSeed);  // slot 1
+
+  // key word of slot index (slot mod 256), for monitors that read payloads off the line
+  function automatic logic [PayloadW-1:0] scrambler_word(input logic [PosW-1:0] index);
+    logic [PayloadW-1:0] word;
+    word = ScramblerSeed;
+    for (int i = 1; i < BeaconPeriod; i++) begin
+      if (i <= int'(index)) begin
+        word = scrambler_step(word);
+      end
+    end
+    return word;
+  endfunction
+
   typedef enum logic [1:0] {
     AlignHunt    = 2'd0,
     AlignPresync = 2'd1,
@@ -50,6 +79,7 @@ package ldr_link_pkg;
     logic [SubframeW-1:0] subframe;
     logic                 base_valid;
     logic [PosW-1:0]      base;
+    logic                 seen;        // a received flit, not a marker inferred from a lost one
   } marker_hold_t;
 
 endpackage

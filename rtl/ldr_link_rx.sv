@@ -2,7 +2,9 @@
 module ldr_link_rx
   import ldr_pkg::*;
   import ldr_link_pkg::*;
-(
+#(
+    parameter int unsigned FrameCycles = FrameCyclesFull
+) (
     input logic             rx_clk_i,
     input logic             rx_rst_ni,
     input logic             rx_valid_i,
@@ -22,6 +24,8 @@ module ldr_link_rx
     output logic                         in_sync_o,
     output logic         [CrcCountW-1:0] crc_count_next_o
 );
+
+  localparam logic [SlotW-1:0] LastSlot = SlotW'(FrameCycles - 2);
 
   // ALIGNER STATE
   align_state_e                 state_q;
@@ -49,8 +53,6 @@ module ldr_link_rx
   // DELINEATION
   // Control flits that no sender can produce count as failures: unknown kinds, a marker or
   // beacon too soon after the last one, and a run of slack longer than any slack period.
-  // Counter-like payloads can otherwise pass the control check at a wrong bit offset on
-  // every flit and hold a false lock.
   logic         [  2*FlitW-1:0] pair;
   logic         [    FlitW-1:0] window;
   logic         [     CrcW-1:0] crc;
@@ -158,16 +160,25 @@ module ldr_link_rx
   end
 
   // FLIT CLASSES
-  ctrl_payload_t            ctrl;
-  logic                     good_data;
-  logic                     good_ctrl;
-  logic                     failed;
-  logic                     crc_failed;
-  logic                     sync_flit;
-  logic                     slot_flit;
-  logic          [PosW-1:0] pos_new;
-  logic          [PosW-1:0] pos_ahead;
-  logic                     guard_ok;
+  ctrl_payload_t                ctrl;
+  logic                         good_data;
+  logic                         good_ctrl;
+  logic                         failed;
+  logic                         crc_failed;
+  logic                         sync_flit;
+  logic                         slack_flit;
+  logic                         in_tail;
+  logic                         park;
+  logic                         infer;
+  logic                         slot_flit;
+  logic          [    PosW-1:0] pos_new;
+  logic          [    PosW-1:0] pos_ahead;
+  logic                         guard_ok;
+  logic          [   SlotW-1:0] slot_new;
+  logic          [PayloadW-1:0] key;
+  logic          [PayloadW-1:0] key_q;
+  logic                         parked_q;
+  logic          [    PosW-1:0] parked_pos_q;
 
   assign ctrl = ctrl_payload_t'(flit_q);
   assign good_data = flit_sync_q & flit_valid_q & flit_data_q;
@@ -175,7 +186,17 @@ module ldr_link_rx
   assign failed = flit_sync_q & ~good_data & ~good_ctrl;
   assign crc_failed = failed & flit_valid_q;
   assign sync_flit = good_ctrl & (ctrl.kind == CtrlMarker || ctrl.kind == CtrlBeacon);
-  assign slot_flit = framed_q & (good_data | failed);
+  assign slack_flit = good_ctrl & (ctrl.kind == CtrlSlack);
+
+  // LOST CONTROL FLITS
+  // After the last slot of a frame only slack and the marker can follow. A failed flit there
+  // is parked on the next position. If data follows, it was the marker, and the frame is
+  // based on the parked position. If slack or a marker follows, it was slack. A second
+  // failure before that is ambiguous and drops framing.
+  assign in_tail = framed_q & (slot_q == LastSlot);
+  assign park = in_tail & failed & ~parked_q;
+  assign infer = parked_q & good_data;
+  assign slot_flit = framed_q & (good_data | failed) & ~in_tail & ~infer;
 
   // The core is releasing up to release_pos_i, so a write that far ahead would land on an
   // entry it has not read yet. Such a write is refused and framing is dropped.
@@ -183,12 +204,25 @@ module ldr_link_rx
   assign pos_ahead = pos_new - release_pos_i;
   assign guard_ok = pos_ahead < PosW'(GuardLimit);
 
+  // DESCRAMBLER
+  assign slot_new = infer ? SlotW'(1) : slot_q + 1'b1;
+
+  always_comb begin
+    if (infer) begin
+      key = ScramblerFirst;
+    end else if (slot_new[PosW-1:0] == '0) begin
+      key = ScramblerSeed;
+    end else begin
+      key = key_q;
+    end
+  end
+
   // SLOT COUNTING
   always_comb begin
     wr_en_o            = 1'b0;
     wr_addr_o          = pos_new[EbufAddrW-1:0];
-    wr_entry_o.data    = flit_q;
-    wr_entry_o.tag     = '{frame: frame_q, slot: slot_q + 1'b1};
+    wr_entry_o.data    = flit_q ^ key;
+    wr_entry_o.tag     = '{frame: frame_q, slot: slot_new};
     wr_entry_o.data_ok = good_data;
     pos_next_o         = pos_q;
 
@@ -196,6 +230,12 @@ module ldr_link_rx
       wr_en_o = guard_ok;
       wr_entry_o.tag.frame = ctrl.frame[TagFrameW-1:0];
       wr_entry_o.tag.slot = (ctrl.kind == CtrlMarker) ? '0 : SlotW'({ctrl.subframe, PosW'(0)});
+    end else if (park) begin
+      wr_en_o = guard_ok;
+      wr_entry_o.tag = '{frame: frame_q + 1'b1, slot: '0};
+    end else if (infer) begin
+      wr_en_o = guard_ok;
+      wr_entry_o.tag.frame = frame_q + 1'b1;
     end else if (slot_flit) begin
       wr_en_o = guard_ok;
     end
@@ -209,23 +249,29 @@ module ldr_link_rx
 
   always_ff @(posedge rx_clk_i) begin
     if (!rx_rst_ni) begin
-      framed_q    <= 1'b0;
-      frame_q     <= '0;
-      slot_q      <= '0;
-      pos_q       <= '0;
-      toggle_q    <= 1'b0;
-      hold_q      <= '0;
-      crc_count_q <= '0;
+      framed_q     <= 1'b0;
+      frame_q      <= '0;
+      slot_q       <= '0;
+      pos_q        <= '0;
+      toggle_q     <= 1'b0;
+      hold_q       <= '0;
+      crc_count_q  <= '0;
+      key_q        <= ScramblerFirst;
+      parked_q     <= 1'b0;
+      parked_pos_q <= '0;
     end else begin
       pos_q       <= pos_next_o;
       crc_count_q <= crc_count_next_o;
 
       if (!flit_sync_q) begin
         framed_q <= 1'b0;
+        parked_q <= 1'b0;
       end else if (sync_flit) begin
         framed_q <= guard_ok;
+        parked_q <= 1'b0;
         frame_q <= ctrl.frame[TagFrameW-1:0];
         slot_q <= wr_entry_o.tag.slot;
+        key_q <= ScramblerFirst;
         toggle_q <= ~toggle_q;
         hold_q <= '{
             kind: ctrl.kind,
@@ -233,11 +279,38 @@ module ldr_link_rx
             state: ctrl.state,
             subframe: ctrl.subframe,
             base_valid: guard_ok,
-            base: pos_new
+            base: pos_new,
+            seen: 1'b1
+        };
+      end else if (park) begin
+        framed_q     <= guard_ok;
+        parked_q     <= guard_ok;
+        parked_pos_q <= pos_new;
+      end else if (in_tail & (failed | good_data) & ~infer) begin
+        framed_q <= 1'b0;
+        parked_q <= 1'b0;
+      end else if (infer) begin
+        framed_q <= guard_ok;
+        parked_q <= 1'b0;
+        frame_q <= frame_q + 1'b1;
+        slot_q <= slot_new;
+        key_q <= scrambler_step(key);
+        toggle_q <= ~toggle_q;
+        hold_q <= '{
+            kind: CtrlMarker,
+            frame: hold_q.frame + 1'b1,
+            state: hold_q.state,
+            subframe: '0,
+            base_valid: 1'b1,
+            base: parked_pos_q,
+            seen: 1'b0
         };
       end else if (slot_flit) begin
         framed_q <= guard_ok;
-        slot_q   <= slot_q + 1'b1;
+        slot_q   <= slot_new;
+        key_q    <= scrambler_step(key);
+      end else if (slack_flit) begin
+        parked_q <= 1'b0;
       end
     end
   end

@@ -42,7 +42,7 @@ inactive values in reset.
    * - ``running``
      - locked mode, markers are sent and the schedule is in force
    * - ``started``
-     - cluster released, see `Cluster release`_
+     - running and ``cluster_run_i``, see `Cluster release`_
    * - ``tx_ctrl``
      - marker in slot 0 and slack in slack cycles while running; beacon or idle while not
        running; none in the other active cycles
@@ -189,25 +189,17 @@ lock. A coarse round is half a frame at 512 cycles a frame and a sixteenth of on
 Cluster release
 ---------------
 
-The agreed start through the health words is not built yet. Until it is, a channel that
-synchronized in the power-up start (fresh start, or a join of a pair that had not
-released its cluster) releases its cluster at the first frame edge that satisfies all of:
+The frame clock does not decide the cluster start. The fault unit does, from the agreed
+health words, and hands the result over as ``cluster_run_i``. That input is a register
+which changes only in the active cycle of the last slot of a frame, and it is low while
+the share array is initialized.
 
-* the channel is locked;
-* ``init_busy_i`` is low;
-* the frame number is a multiple of 4;
-* two fresh remotes are running.
-
-A channel that joins a pair in state 4, or that sees two remotes in state 4 before it
-has released its own cluster, keeps its cluster stopped and waits for a restart command.
-The last two rules keep one locked channel from releasing early on its own, but a faulty
-channel can still make fault-free channels differ by one release slot, in which case the
-later one stays stopped.
-
-The future start watchdog must not count from each channel's own reset, because with
-one channel dead at power-up it can then release clusters on different frames. Its count
-starts in every channel at the frame edge after the agreed health words first show a
-majority locked, and it clears when they stop showing one.
+``tbase.started`` is ``cluster_run_i`` of the cycle before, gated with the locked mode,
+so it drops at once when the channel leaves its frame. A marker carries state 4 while
+``started`` is high and state 3 otherwise. After a frame with slack the new value is
+already in place at the edge. After a frame without slack, ``started`` and the marker
+state at slot 0 still show the previous value and follow one slot later. The cluster
+reset itself is driven by the fault unit from the same register, so it is not delayed.
 
 Constants
 ---------
@@ -247,7 +239,10 @@ edge. Per-direction extra delays model a channel whose markers arrive early at o
 neighbour and late at another. The faulty channel is either silent (links not aligned),
 two-faced (random codes in and around the window, or the spreading attack that shows the
 earliest fault-free channel -8 and the latest +8), or the circle case. Every run checks
-spread, frame sequence and cluster release frames against the targets, and the bound
+spread and frame sequence against the targets. A model of the fault unit raises each
+fault-free channel's ``cluster_run_i`` at the same frame edge after synchronization, keeps
+it low for a late joiner and drops it for channel 0 for two frames. The testbench checks in
+every cycle that ``started`` follows it and that markers carry the matching state. The bound
 checker ``ldr_frame_chk`` checks the time base and recomputes the median rule every frame.
 
 .. list-table::
@@ -263,13 +258,13 @@ checker ``ldr_frame_chk`` checks the time base and recomputes the median rule ev
    * - late join, fault-free and with one two-faced channel
      - 512
      - synchronized at most 5.4 frames after the last release, rejoined 1.5 frames after
-       its reset release with its cluster kept stopped
+       its reset release
    * - circle case and two-faced, random
      - 4,096
      - synchronized within 2.0 frames, spread at most 1.8 cycles
    * - ±100 ppm, all 16 sign combinations, fault-free and with the spreading attack
      - 4,096
-     - spread at most 2.56 and 2.58 cycles
+     - spread at most 2.46 and 2.64 cycles
    * - skew model of the proof, 200,000 frames of random drift, synchronizer and faulty codes
      - model
      - largest spread 3.000 cycles, ``skew_bound`` never fired
@@ -278,6 +273,9 @@ checker ``ldr_frame_chk`` checks the time base and recomputes the median rule ev
      - 512 and 4,096
      - joined on the edge of the newer record, locked at the next frame edge after a running
        pair, stayed in announce with the old record
+   * - locked proof harness in simulation: a join, a lock and 400 locked frames, 3 seeds
+     - 512
+     - every harness assertion held, 802 fault-free arrivals each
    * - 16 further seeds of each 512-cycle scenario (run by hand, not in the target)
      - 512
      - all passed, synchronization at most 5.9 frames, spread at most 1.9 cycles
@@ -305,11 +303,46 @@ test target also runs in Verilator. The proof fails, as it should, with a bound 
 cycles or a drift of 12/16, and the random run reaches the bound of 3 cycles exactly, so
 the model leaves no margin (the 4,096-cycle sweeps, with real rates, stay under 2.6).
 
+The locked proof (also ``make formal-frame``) runs on the frame clock RTL itself,
+cycle by cycle, at 512 and at 4,096 cycles a frame. The harness ``ldr_frame_rtl_fv``
+holds one ``ldr_frame`` with ``cfg.link_comp`` at ``LinkCompReset`` and a reference model
+of the locked rule written from this page. It has its own cycle count since the last
+edge, its own copy of the three held codes and its own median and dead band. Its
+environment is as follows:
+
+* Links 0 and 1 stand for fault-free channels. While the channel runs, each delivers
+  exactly one marker a frame, with the local frame number and a running state, between
+  ``L - 3`` and ``L + 4`` cycles after the local edge (``L`` = 17). This is any remote
+  edge within 3 cycles, in any order and with any drift from frame to frame, plus the
+  synchronizer cycle.
+* Link 2 is free in every cycle: arrivals, kind, frame number, state, sub-frame and
+  ``aligned``, which covers a two-faced channel.
+* Before the channel locks, every input is free. The reference starts at the first
+  locked edge from the codes the design holds at that point.
+
+From that edge on, the proof shows that every frame lasts exactly ``FrameCycles - 1``
+cycles plus the slack the reference chose, that the design's slack decision equals the
+reference's, that its held codes equal the reference's and that it never leaves the
+locked state. It is an 8-step induction (smtbmc with yices), so it holds at any depth. A
+strengthening set of invariants ties the design's position, slack and measurements to the
+reference. ``ldr_frame_rtl_fv_tb`` runs the same harness in simulation through a join, a
+lock and 400 locked frames with assertions on, to show that the assumptions leave room
+for long runs. Moving the ahead threshold of ``ldr_frame_slack`` to +3, or narrowing the
+window of ``ldr_frame_rx`` by one code, makes the induction fail.
+
+The two proofs together give the skew bound. The locked proof shows that each RTL frame
+clock takes the step that the skew model assumes, from codes ``ceil(t)`` or one more,
+given remote edges within 3 cycles. The skew model then shows that from edges within 3
+cycles the next edges are within 3 cycles again.
+
 Not covered:
 
-* The proof takes one step per frame, so the frame length enters only through the drift.
-  It does not include the cycle counting of the phase detector, which the testbench and
-  the checker cover.
+* No proof holds three frame clock RTL instances at once. A BMC of one instance from
+  reset reaches only about 75 cycles in a minute, far from the first locked frame, so we
+  did not try one with four.
+* The locked proof takes ``L``, the marker arrival delay, as given. The link testbench
+  measures it (17 cycles, 18 at some phases), and nothing proves it.
+* The skew model takes one step per frame, with the drift of a 4,096-cycle frame.
 * The start argument above is not proved formally. It is checked by the scenarios listed.
 * A faulty channel combined with a fault-free channel held in reset is outside the single
   fault hypothesis. A group that formed then may drop its frame and start again, within

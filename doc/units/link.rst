@@ -34,15 +34,29 @@ are the timing exceptions in the block constraints (``syn/constraint.sdc``).
    * - ``dv/common/ldr_phy_model.sv``
      - PHY model for the unit and top-level testbenches
 
+The only parameter is ``FrameCycles``, which must match the frame clock. The receive
+side uses it to know where a frame can end.
+
 Transmit
 --------
 
-``tx_data_o`` is a register. At the end of every core cycle it loads
-``make_flit(tx.payload, 0)`` when ``tbase.tx_ctrl`` is ``CtrlNone``, and otherwise a
-control flit whose payload is ``{tbase.tx_ctrl, tbase.frame, tbase.tx_state,
-tbase.tx_subframe}``. It is zero during a core reset. The payload of transmit slot ``n``
-is therefore on ``tx_data_o`` in the cycle after slot ``n``, which is slot ``A+6`` of
-the read pipeline.
+``tx_data_o`` is a register. At the end of every core cycle it loads one of:
+
+* ``make_flit(tx.payload ^ key, 0)`` when ``tbase.tx_ctrl`` is ``CtrlNone``;
+* ``make_flit({CtrlIdle, key[27:0]}, 1)`` for an idle flit;
+* otherwise a control flit whose payload is ``{tbase.tx_ctrl, tbase.frame,
+  tbase.tx_state, tbase.tx_subframe}``.
+
+``key`` is the scrambler word. It is the seed ``ScramblerSeed`` in an active cycle whose
+slot is a multiple of 256, and otherwise the running register ``tx_key_q``, which steps
+once (32 bits of the m-sequence) in every active cycle and every idle cycle. Slot ``s``
+therefore carries ``K(s mod 256)``. ``ldr_link_pkg::scrambler_step`` computes the step,
+and ``scrambler_word`` gives ``K(j)`` for a monitor that reads shares off the line.
+
+``tx_data_o`` is zero during a core reset and for ``QuietFlits`` = 4 cycles after it,
+so a peer sees at least ``LossFlits`` failed flits and loses alignment even after a
+one-cycle reset. The payload of transmit slot ``n`` is on ``tx_data_o`` in the cycle
+after slot ``n``, which is slot ``A+6`` of the read pipeline.
 
 Receive alignment
 -----------------
@@ -57,9 +71,13 @@ the shift, because the read budget has no cycle for it.
 A window is good when it passes the data check, or passes the control check with a
 kind a sender can produce. Three control cases count as failures even with a correct
 CRC: an unknown kind, a marker or beacon fewer than ``MarkerGap`` cycles after the last
-one, and a third slack flit in a row. Counter-like payloads (the testbench's are) can
-pass the control check at a wrong offset on every flit, and these rules break such a
-lock.
+one, and a third slack flit in a row.
+
+The scrambler makes the line independent of the shares. Without it a regular payload
+stream (all zero after a core reset, constant or counting) passes a check at some wrong
+offset often enough to hold the aligner in sync there. With it a window at a wrong offset
+passes about once in 128 flits, at no fixed spacing, so a false presync is rare and a
+false sync is lost within a few flits.
 
 .. list-table:: Delineation
    :header-rows: 1
@@ -90,12 +108,26 @@ In sync, every flit goes through a second receive stage:
   does the same with slot ``subframe * BeaconPeriod``. Either is written to the buffer
   as the entry of that slot, marked as not data.
 * A data flit and a failed flit each take the next slot. A failed flit is written with
-  its data flag clear, and its CRC failure is counted.
+  its data flag clear, and its CRC failure is counted. A data flit is written
+  descrambled, with the key of its slot, which the receive side steps along with the
+  slot count and restarts at each marker, beacon and multiple of 256.
 * Slack and idle flits hold no slot.
 
-Before the first marker after alignment the link is not framed and writes nothing. A
-lost marker leaves the old frame number in place, so every tag of that frame mismatches
-and the link is missing for one frame.
+Before the first marker after alignment the link is not framed and writes nothing.
+
+Once the slot count reaches ``FrameCycles - 2``, only slack and a marker can follow.
+
+* A failed flit there is *parked*. It takes the next position, written as slot 0 of the
+  next frame with the data flag clear, but no slot.
+* If good data follows, the parked flit was the marker. The data is slot 1 of the next
+  frame, and the link hands over an inferred marker whose base is the parked position.
+* If good slack or a marker follows, the parked flit was slack, and its position stays
+  unused.
+* A second failure, or data with nothing parked, drops framing until the next marker.
+
+A lost marker, slack flit or beacon therefore costs that flit only. A beacon inside a
+frame (slot 256, 512 and so on) takes its slot like any flit, so losing it costs that
+slot.
 
 Every framed flit that holds a slot also takes the next *position*, a free-running
 8-bit count on the receive side. The buffer address is the low six bits of the
@@ -175,6 +207,11 @@ crosses through ``ldr_sync_bit``. The cycle after the core sees it change,
 ignored for the first ``PrimeCycles`` = 3 cycles after a core reset, and a toggle change
 whose hold register carries no marker kind (a receive reset) is not an arrival.
 
+An inferred marker flips the toggle too, with its ``seen`` flag clear. It gives the core
+a frame base, but no ``marker.arrive``, because it is known one flit after the marker
+would have arrived and its time would mislead the phase detector. The frame clock sees
+that link as missing for one frame.
+
 We measured the marker latency ``L`` from the sender's frame-edge cycle to
 ``marker.arrive`` at a receiver with an aligned frame and clocks 30 ppm apart, so that
 the phase sweeps. ``L`` is 17 cycles, and 18 at some phases. ``ldr_pkg::LinkCompReset``
@@ -196,8 +233,15 @@ A receive reset clears the aligner, framing, positions, the hold register, the f
 count and the receive side of the synchronizers. It does not touch the buffer entries.
 The written count returns to zero, which the core reads as a restart, and the link is
 missing until it has aligned and accepted a marker. A core reset clears the transmit
-register, the release side and the core side of the synchronizers. No release is
-trusted until a marker arrives after it.
+register, the release side and the core side of the synchronizers, and is followed by
+the quiet flits described under `Transmit`_. No release is trusted until a marker
+arrives after it.
+
+Before the quiet flits, a core reset shorter than ``LossFlits`` cycles sent fewer than
+four zero flits. A peer stayed in sync through them, counted them as failed slots and kept
+the reset channel's last marker state fresh in its frame clock for up to a frame, while
+a longer reset made the peer lose alignment at once. The quiet flits make every reset
+length look the same.
 
 Timing budget
 -------------
@@ -322,8 +366,8 @@ register state (``+verilator+rand+reset+2``) with fixed seeds and assertions on.
        ways. 40 single-bit errors, each one ``crc_error`` pulse and an erasure of its own
        slot only. 20 tampered payloads, delivered with ``rd_ok``. A 30-cycle drop, a
        relock, receive resets at random phases and late in a frame, core resets of
-       either node, beacons, a listening sender with a relock, a sender 1 to 8 cycles
-       late, and a corrupted marker (one frame lost). Recovery within 4 frames each.
+       either node, beacons, a listening sender with a relock, and a sender 1 to 8 cycles
+       late. Recovery within 4 frames each.
    * - ``latency``
      - ``L`` over 598 arrivals, spread at most one cycle, marker fields
    * - ``margin_ahead``, ``margin_behind``
@@ -334,6 +378,19 @@ register state (``+verilator+rand+reset+2``) with fixed seeds and assertions on.
        marker or beacon with a good control CRC. Each must give one ``crc_error`` pulse
        and an erasure of its own slot, with one arrival per frame and every other slot
        released
+   * - ``control_loss``
+     - single-bit errors on 8 markers (senders with slack 1 and with 0 to 2), 6 slack
+       flits and 8 beacons (slot 0 and slot 256). The receiver stays strict throughout,
+       so every data slot must be released, with one ``crc_error`` pulse per lost flit
+   * - ``short_reset``
+     - core resets of 1, 2 and 3 cycles of either node. The peer must lose alignment
+       within 40 cycles, and the link must then release every slot
+   * - ``payloads``
+     - all-zero, all-one, constant and counting payloads, 40 relocks each with the
+       rotation moved by 17 or 23 bits, so that the receiver hunts across many false
+       offsets. Every entry into sync must be at the PHY rotation, no marker arrival may
+       be false, and every slot must be released after each relock. Without the
+       scrambler a counting payload holds a false lock
    * - ``make formal-link``
      - unbounded proof (abc pdr) on the receive half: positions step by at most one, a
        write goes to the next position and respects the guard, the written count and
@@ -348,22 +405,23 @@ The bound checker asserts that a release is covered by the written count, that e
 such entry was written at least 1.5 core periods earlier, that the written count and
 positions step by at most one, that writes respect the guard, that all three Gray
 registers change one bit at a time, that ``arrive`` is a single-cycle pulse and that the
-marker fields and hold register change only with an arrival.
+marker fields and hold register change only with an arrival. It also asserts that
+``tx_data_o`` is zero for ``QuietFlits`` cycles after every core reset and that an
+arrival always comes from a received marker or beacon, never an inferred one.
 
-The fixed seeds in ``make test-link`` were also run with 20 further seeds per scenario,
-with the same results. We did not prove anything across the two clocks, and we ran no
-gate-level simulation and no CDC tool. The rule that a refused write drops framing, and
+The ``traffic``, ``marker_gap``, ``control_loss``, ``short_reset`` and ``payloads`` runs
+also passed with 20 further seeds each. We did not prove anything across the two clocks,
+and we ran no gate-level simulation and no CDC tool. The rule that a refused write drops framing, and
 the follower behaviour of the release pointer, are covered only by the recovery checks
 above.
 
 Known weaknesses
 ----------------
 
-* The flit format has no scrambler. A payload stream with a regular structure can pass
-  the CRC at a wrong offset on every flit. The kind and spacing rules stop the patterns
-  we have seen, but a run of such payloads can still produce a false lock, and a
-  false marker arrival on that link while it relocks. The testbench counts those.
-* A corrupted marker costs the link a whole frame of shares.
+* A payload stream built from the key sequence itself would defeat the scrambler. Shares
+  and fillers are not such a stream.
+* A link whose marker was inferred is missing for the frame clock for one frame.
+* Two failed flits at the end of one frame still cost the link that frame.
 * Clearing the bases on a written-count jump is a second line of defence. The refused
   writes already keep a receive reset from writing under a read, and no test fails
   without it.

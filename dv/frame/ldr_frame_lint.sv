@@ -7,7 +7,7 @@ module ldr_frame_lint
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  logic       [    ChanW-1:0]                channel_id_i,
-    input  logic                                      init_busy_i,
+    input  logic                                      cluster_run_i,
     input  logic       [ NumLinks-1:0][LinkCompW-1:0] link_comp_i,
     input  logic       [ NumLinks-1:0]                arrive_i,
     input  ctrl_kind_e [ NumLinks-1:0]                kind_i,
@@ -59,15 +59,15 @@ module ldr_frame_lint
   ldr_frame #(
       .FrameCycles(FrameCycles)
   ) u_frame (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .channel_id_i(channel_id_i),
-      .init_busy_i (init_busy_i),
-      .cfg         (cfg),
-      .marker0     (marker0),
-      .marker1     (marker1),
-      .marker2     (marker2),
-      .tbase       (tbase)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .channel_id_i (channel_id_i),
+      .cluster_run_i(cluster_run_i),
+      .cfg          (cfg),
+      .marker0      (marker0),
+      .marker1      (marker1),
+      .marker2      (marker2),
+      .tbase        (tbase)
   );
 
   assign active_o = tbase.active;

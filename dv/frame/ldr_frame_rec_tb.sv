@@ -47,7 +47,7 @@ module ldr_frame_rec_tb;
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .channel_id_i('0),
-      .init_busy_i (1'b0),
+      .cluster_run_i(1'b0),
       .cfg         (cfg),
       .marker0     (mk[0]),
       .marker1     (mk[1]),

@@ -14,7 +14,6 @@ module ldr_frame_tb;
   localparam real SpreadLimit = 3.0;
   localparam int SyncLimitFrames = 8;
   localparam int WatchdogFrames = 64;
-  localparam int InitBusyCycles = 300;
 
   typedef enum int {
     FaultNone,
@@ -44,11 +43,11 @@ module ldr_frame_tb;
   attack_e                               attack;
   int                                    fault_ch;
   int                                    join_ch;
-  longint                                period_fs      [NumCh];
-  longint                                phase_fs       [NumCh];
-  longint                                release_fs     [NumCh];
-  int                                    ppm            [NumCh];
-  int                                    extra          [NumCh] [   NumCh];
+  longint                                period_fs       [NumCh];
+  longint                                phase_fs        [NumCh];
+  longint                                release_fs      [NumCh];
+  int                                    ppm             [NumCh];
+  int                                    extra           [NumCh] [   NumCh];
   bit                                    configured;
   bit                                    trace;
   int                                    trace_ch;
@@ -57,23 +56,24 @@ module ldr_frame_tb;
   logic       [NumCh-1:0]                clk;
   logic       [NumCh-1:0]                rst_n;
   logic       [NumCh-1:0]                hold_reset;
-  logic       [NumCh-1:0]                init_busy;
+  logic       [NumCh-1:0]                cluster_run;
+  logic       [NumCh-1:0]                cluster_stopped;
   logic       [NumCh-1:0]                running;
   logic       [NumCh-1:0]                started;
   logic       [NumCh-1:0]                frame_edge;
   logic       [NumCh-1:0]                active;
   logic       [NumCh-1:0][FrameNumW-1:0] frame_num;
-  ctrl_kind_e                            tx_ctrl        [NumCh];
+  ctrl_kind_e                            tx_ctrl         [NumCh];
   logic       [NumCh-1:0][          3:0] tx_state;
   logic       [NumCh-1:0][SubframeW-1:0] tx_subframe;
 
-  event_t                                queue          [NumCh] [NumLinks] [$];
+  event_t                                queue           [NumCh] [NumLinks] [$];
 
   // MEASUREMENT STATE
   bit         [NumCh-1:0]                good;
-  longint                                edge_time      [NumCh] [int];
-  longint                                last_edge_time [NumCh];
-  int                                    last_frame     [NumCh];
+  longint                                edge_time       [NumCh] [int];
+  longint                                last_edge_time  [NumCh];
+  int                                    last_frame      [NumCh];
   bit         [NumCh-1:0]                seen_edge;
   bit                                    synced;
   real                                   sync_frames;
@@ -81,11 +81,13 @@ module ldr_frame_tb;
   int                                    checked_frames;
   longint                                last_release;
   int                                    next_frame;
-  int                                    start_frame    [NumCh];
+  int                                    start_frame     [NumCh];
   bit                                    joining;
   longint                                join_release;
   real                                   join_frames;
   bit                                    join_done;
+  bit                                    started_late;
+  bit                                    stopped_late;
 
   // CONFIGURATION
   function automatic longint period_of(int ppm_value);
@@ -201,25 +203,61 @@ module ldr_frame_tb;
       n = ($time - phase_fs[k]) / period_fs[k];
       rst_n[k] <= ($time >= release_fs[k]) && !hold_reset[k]
                && !((fault_mode inside {FaultSilent, FaultTwoFaced}) && (k == fault_ch));
-      if (!rst_n[k]) begin
-        init_busy[k] <= 1'b1;
-      end else if (n % InitBusyCycles == 0) begin
-        init_busy[k] <= 1'b0;
+    end
+
+    // CLUSTER RUN
+    // Stands in for the fault unit. The run flag changes in the active cycle of the last slot,
+    // releases every fault-free cluster into a frame number that is a multiple of 4 after
+    // synchronization, and is dropped again for channel 0 for a few frames.
+    always @(posedge clk[k]) begin
+      if (!rst_n[k] || hold_reset[k] || (joining && (k == join_ch))) begin
+        cluster_run[k] <= 1'b0;
+      end else if (active[k] && (tbase.slot == SlotW'(FrameCycles - 2))) begin
+        if (synced && !join_done && ((frame_num[k] % 4) == 3)) begin
+          cluster_run[k] <= 1'b1;
+        end
+        if ((k == 0) && (checked_frames >= run_frames / 2) && ((frame_num[k] % 4) == 1)) begin
+          cluster_run[k] <= cluster_stopped[k];
+          cluster_stopped[k] <= !cluster_stopped[k];
+        end
       end
+    end
+
+    // Started must be the run flag of the cycle before, while running, and markers must say so.
+    logic run_seen;
+    logic run_past;
+
+    always @(posedge clk[k]) begin
+      if (rst_n[k] && run_seen && (started[k] !== (run_past && running[k]))) begin
+        $fatal(1, "%s: channel %0d started %0d, run flag %0d, running %0d", scenario, k,
+               started[k], run_past, running[k]);
+      end
+      if (rst_n[k] && (tx_ctrl[k] == CtrlMarker)
+          && (tx_state[k] != (started[k] ? StateStarted : StateLocked))) begin
+        $fatal(1, "%s: channel %0d marker state %0d", scenario, k, tx_state[k]);
+      end
+      if (started[k] && (k == 0) && (checked_frames >= run_frames / 2)) begin
+        started_late = 1'b1;
+      end
+      if (!started[k] && started_late && (k == 0)) begin
+        stopped_late = 1'b1;
+      end
+      run_seen <= rst_n[k];
+      run_past <= cluster_run[k];
     end
 
     ldr_frame #(
         .FrameCycles(FrameCycles)
     ) u_dut (
-        .clk_i       (clk[k]),
-        .rst_ni      (rst_n[k]),
-        .channel_id_i(ChanW'(k)),
-        .init_busy_i (init_busy[k]),
-        .cfg         (cfg),
-        .marker0     (mk[0]),
-        .marker1     (mk[1]),
-        .marker2     (mk[2]),
-        .tbase       (tbase)
+        .clk_i        (clk[k]),
+        .rst_ni       (rst_n[k]),
+        .channel_id_i (ChanW'(k)),
+        .cluster_run_i(cluster_run[k]),
+        .cfg          (cfg),
+        .marker0      (mk[0]),
+        .marker1      (mk[1]),
+        .marker2      (mk[2]),
+        .tbase        (tbase)
     );
 
     assign running[k] = tbase.running;
@@ -337,7 +375,7 @@ module ldr_frame_tb;
     end
 
     always @(posedge clk[k]) begin
-      if (rst_n[k] && started[k] && (start_frame[k] < 0)) begin
+      if (rst_n[k] && started[k] && active[k] && (start_frame[k] < 0)) begin
         start_frame[k] = int'(frame_num[k]);
       end
       if (!rst_n[k]) begin
@@ -523,6 +561,9 @@ module ldr_frame_tb;
       last_edge_time[k] = 0;
     end
     seen_edge = '0;
+    cluster_stopped = '0;
+    started_late = 1'b0;
+    stopped_late = 1'b0;
     synced = 1'b0;
     max_spread = 0.0;
     checked_frames = 0;
@@ -564,6 +605,9 @@ module ldr_frame_tb;
     end
     if ((join_ch < 0) && (start_frame[0] < 0) && (start_frame[1] < 0)) begin
       $fatal(1, "%s: no cluster was released", scenario);
+    end
+    if ((join_ch < 0) && good[0] && !(started_late && stopped_late)) begin
+      $fatal(1, "%s: channel 0 did not follow its run flag down and up", scenario);
     end
 
     $display("%s: maximum spread %0.3f cycles over %0d frames", scenario, max_spread,

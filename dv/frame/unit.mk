@@ -4,7 +4,7 @@ FRAME_RTL := rtl/ldr_pkg.sv rtl/ldr_time_if.sv rtl/ldr_cfg_if.sv rtl/ldr_marker_
              -f rtl/ldr_frame.f rtl/chk/ldr_frame_chk.sv
 FRAME_TBFLAGS := --binary --timing --assert --timescale 1ns/1fs -Wall -Wno-fatal \
                  -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL --x-assign unique --x-initial unique \
-                 -O2 -j 0
+                 -O2 -j 3
 FRAME_RUN := +verilator+rand+reset+2
 
 # scenario:seed pairs run at 512 cycles a frame, then the 4,096-cycle runs
@@ -26,10 +26,13 @@ lint-frame:
 	$(VLINT) --top-module ldr_frame_lint -GFrameCycles=512 $(FRAME_LINT)
 	$(SLANG) -q --top ldr_frame_lint $(FRAME_LINT)
 
-# The skew proof steps all three fault-free clocks one frame at a time.
+# The skew proof steps all three fault-free clocks one frame at a time. The locked proofs
+# check the frame clock RTL cycle by cycle against its reference, by 8-step induction.
 formal-frame:
 	@mkdir -p $(FRAME_DIR)
 	$(SBY) -f -d $(FRAME_DIR)/skew_proof dv/frame/ldr_frame_skew.sby prove
+	$(SBY) -f -d $(FRAME_DIR)/locked512 dv/frame/ldr_frame_rtl.sby locked512
+	$(SBY) -f -d $(FRAME_DIR)/locked4096 dv/frame/ldr_frame_rtl.sby locked4096
 
 $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb: \
     $(FRAME_DIR)/f%/Vldr_frame_tb: rtl/ldr_frame.f $(wildcard rtl/ldr_frame*.sv) \
@@ -49,15 +52,24 @@ $(FRAME_DIR)/rec512/Vldr_frame_rec_tb $(FRAME_DIR)/rec4096/Vldr_frame_rec_tb: \
 $(FRAME_DIR)/skew/Vldr_frame_skew_tb: rtl/ldr_frame_pkg.sv rtl/ldr_frame_slack.sv \
     dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_tb.sv
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-DECLFILENAME -O2 -j 0 \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-DECLFILENAME -O2 -j 3 \
 	    --top-module ldr_frame_skew_tb -Mdir $(@D) rtl/ldr_pkg.sv rtl/ldr_frame_pkg.sv \
 	    rtl/ldr_frame_slack.sv dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_tb.sv \
 	    > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
+$(FRAME_DIR)/locked/Vldr_frame_rtl_fv_tb: rtl/ldr_frame.f $(wildcard rtl/ldr_frame*.sv) \
+    dv/frame/ldr_frame_rtl_fv.sv dv/frame/ldr_frame_rtl_fv_tb.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(FRAME_TBFLAGS) --top-module ldr_frame_rtl_fv_tb -Mdir $(@D) $(FRAME_RTL) \
+	    dv/frame/ldr_frame_rtl_fv.sv dv/frame/ldr_frame_rtl_fv_tb.sv > $(@D)/build.log 2>&1 \
+	    || (cat $(@D)/build.log; exit 1)
+
 test-frame: $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb \
     $(FRAME_DIR)/rec512/Vldr_frame_rec_tb $(FRAME_DIR)/rec4096/Vldr_frame_rec_tb \
-    $(FRAME_DIR)/skew/Vldr_frame_skew_tb
+    $(FRAME_DIR)/skew/Vldr_frame_skew_tb $(FRAME_DIR)/locked/Vldr_frame_rtl_fv_tb
 	@set -eo pipefail; $(FRAME_DIR)/skew/Vldr_frame_skew_tb | grep -v '^- '
+	@set -eo pipefail; for s in 1 2 3; do \
+	  $(FRAME_DIR)/locked/Vldr_frame_rtl_fv_tb $(FRAME_RUN) +seed=$$s | grep -v '^- '; done
 	@set -eo pipefail; for f in 512 4096; do for c in $(FRAME_REC_CASES); do \
 	  $(FRAME_DIR)/rec$$f/Vldr_frame_rec_tb $(FRAME_RUN) +scenario=$$c | grep -v '^- '; \
 	done; done

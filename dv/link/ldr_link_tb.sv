@@ -4,7 +4,7 @@ module ldr_link_tb;
   import ldr_pkg::*;
   import ldr_link_tb_pkg::*;
 
-  localparam longint unsigned WatchdogCycles = 400_000;
+  longint unsigned watchdog_cycles = 400_000;
   localparam int unsigned RecoverFrames = 4;
 
   // CLOCKS AND RESETS
@@ -77,12 +77,46 @@ module ldr_link_tb;
       .rx_data_o (rx_data[0])
   );
 
+  // FALSE LOCK MONITOR
+  // The true flit boundary lies at the PHY rotation, so every entry into sync must be there.
+  int unsigned false_syncs[2] = '{0, 0};
+  bit trace_lock = $test$plusargs("tracelock");
+
+  for (genvar n = 0; n < 2; n++) begin : g_lock_mon
+    ldr_link_pkg::align_state_e state_seen = ldr_link_pkg::AlignHunt;
+
+    always @(posedge rx_clk[n]) begin
+      ldr_link_pkg::align_state_e state_now;
+      int unsigned offset_now;
+      int unsigned rotation;
+      if (n == 0) begin
+        state_now  = u_node0.u_link.u_rx.state_q;
+        offset_now = 32'(u_node0.u_link.u_rx.offset_q);
+        rotation   = u_phy1.rotation;
+      end else begin
+        state_now  = u_node1.u_link.u_rx.state_q;
+        offset_now = 32'(u_node1.u_link.u_rx.offset_q);
+        rotation   = u_phy0.rotation;
+      end
+      if (!rx_rst_n[n]) state_now = ldr_link_pkg::AlignHunt;
+      if (state_now == ldr_link_pkg::AlignSync && state_seen != ldr_link_pkg::AlignSync
+          && offset_now != rotation) begin
+        false_syncs[n]++;
+        if (trace_lock)
+          $display(
+              "%t node %0d sync at offset %0d, rotation %0d", $realtime, n, offset_now, rotation
+          );
+      end
+      state_seen = state_now;
+    end
+  end
+
   // WATCHDOG
   longint unsigned cycles = 0;
 
   always @(posedge clk[0]) begin
     cycles++;
-    if (cycles > WatchdogCycles) begin
+    if (cycles > watchdog_cycles) begin
       $fatal(1, "watchdog: %s still running after %0d cycles", scenario, cycles);
     end
   end
@@ -115,20 +149,25 @@ module ldr_link_tb;
     strict[1] = on;
   endtask
 
+  // The slot a fault landed on is found by matching the line flit against every logged
+  // slot of the current and the previous frame.
   function automatic longint unsigned flit_key(input int unsigned node,
                                                input logic [FlitW-1:0] flit);
     int unsigned frame_now;
-    int unsigned frame;
-    logic [PayloadW-1:0] payload;
+    longint unsigned key;
 
     if (flit != make_flit(flit[FlitW-1-:PayloadW], 1'b0)) begin
       $fatal(1, "fault landed on a flit that is not a data flit: %h", flit);
     end
-    payload = flit[FlitW-1-:PayloadW];
     frame_now = (node == 0) ? u_node0.frame : u_node1.frame;
-    frame = (frame_now & ~32'hff) | 32'(payload[31:24]);
-    if (frame > frame_now) frame -= 256;
-    return slot_key(node, frame, 32'(payload[23:12]));
+    for (int f = 0; f < 2; f++) begin
+      for (int unsigned slot = 1; slot < FrameSlots; slot++) begin
+        key = slot_key(node, frame_now - f, slot);
+        if (sent.exists(key) && data_flit(sent[key], slot) == flit) return key;
+      end
+    end
+    $fatal(1, "no logged slot of node %0d sent flit %h", node, flit);
+    return 0;
   endfunction
 
   task automatic flip_one(input int unsigned node);
@@ -367,21 +406,6 @@ module ldr_link_tb;
     wait_frames(2);
     check_counts("late sender");
 
-    // a single-bit error on a marker costs that link one frame
-    set_strict(1'b0);
-    // the flit entering the PHY window during slot 11 is the marker
-    do wait_cycles(0, 1); while (u_node0.slot != 11);
-    flips = u_phy0.flips_done;
-    u_phy0.flip_bits(FlitW'(1) << 20);
-    wait (u_phy0.flips_done != flips);
-    if (u_phy0.last_fault_flit[FlitW-1-:4] != CtrlMarker) begin
-      $fatal(1, "marker error landed on %h", u_phy0.last_fault_flit);
-    end
-    wait_frames(RecoverFrames);
-    set_strict(1'b1);
-    wait_frames(2);
-    check_counts("marker error");
-
     $display("RESULT false marker arrivals while relocking: %0d",
              u_node0.arrive_false + u_node1.arrive_false);
     if (u_node0.arrive_bad_fields + u_node1.arrive_bad_fields != 0) begin
@@ -417,9 +441,9 @@ module ldr_link_tb;
       // the flit entering the PHY window during slot 11 + gap is that of slot gap
       do wait_cycles(0, 1); while (u_node0.slot != 11 + gap);
       frame = u_node0.frame;
-      key = slot_key(0, frame, gap);
+      key   = slot_key(0, frame, gap);
       if (!sent.exists(key)) $fatal(1, "frame %0d slot %0d was not logged", frame, gap);
-      sent_flit = make_flit(sent[key], 1'b0);
+      sent_flit = data_flit(sent[key], gap);
       fake = '{
           kind: (gap % 2 == 1) ? CtrlMarker : CtrlBeacon,
           frame: FrameNumW'(frame),
@@ -556,6 +580,172 @@ module ldr_link_tb;
     end
   endtask
 
+  // CONTROL FLIT LOSS SCENARIO
+  // A single-bit error on a marker, a slack flit or a beacon must cost that flit only. The
+  // receiver stays strict throughout, so any erased data slot fails the run.
+  task automatic flip_control(input int unsigned node, input int unsigned window_slot,
+                              input ctrl_kind_e kind);
+    int unsigned done_count;
+    logic [FlitW-1:0] mask;
+    logic [FlitW-1:0] flit;
+    mask = FlitW'(1) << $urandom_range(FlitW - 1, 0);
+    // the flit entering the PHY window during slot n + 11 is that of slot n
+    if (node == 0) begin
+      do wait_cycles(0, 1); while (u_node0.slot != window_slot || u_node0.in_slack);
+      done_count = u_phy0.flips_done;
+      u_phy0.flip_bits(mask);
+      wait (u_phy0.flips_done != done_count);
+      flit = u_phy0.last_fault_flit;
+    end else begin
+      do wait_cycles(1, 1); while (u_node1.slot != window_slot || u_node1.in_slack);
+      done_count = u_phy1.flips_done;
+      u_phy1.flip_bits(mask);
+      wait (u_phy1.flips_done != done_count);
+      flit = u_phy1.last_fault_flit;
+    end
+    if (flit != make_flit(flit[FlitW-1-:PayloadW], 1'b1) || flit[FlitW-1-:4] != kind) begin
+      $fatal(1, "error meant for a control flit of kind %0d landed on %h", kind, flit);
+    end
+    wait_cycles(node, 40);
+  endtask
+
+  task automatic run_control_loss();
+    int unsigned flips;
+    int unsigned arrivals_before[2];
+
+    start(100.0, -100.0, 0.43, 0);
+    wait_frames(RecoverFrames);
+    clear_counts();
+    set_strict(1'b1);
+    arrivals_before = '{u_node0.arrive_count, u_node1.arrive_count};
+    flips = 0;
+
+    // node 0 always ends its frame with one slack flit, node 1 with 0 to 2
+    for (int k = 0; k < 8; k++) begin
+      flip_control(k % 2, 11, CtrlMarker);
+      flips++;
+    end
+    for (int k = 0; k < 6; k++) begin
+      // the slack flit enters the window in the cycle before the marker does
+      flip_control(0, 10, CtrlSlack);
+      flips++;
+    end
+    check_counts("lost markers and slack");
+
+    u_node0.beacon_mode = 1'b1;
+    u_node1.beacon_mode = 1'b1;
+    wait_frames(2);
+    for (int k = 0; k < 8; k++) begin
+      flip_control(k % 2, (k % 4 < 2) ? 11 : BeaconPeriod + 11, CtrlBeacon);
+      flips++;
+    end
+    u_node0.beacon_mode = 1'b0;
+    u_node1.beacon_mode = 1'b0;
+    wait_frames(2);
+    check_counts("lost beacons");
+
+    if (crc_pulses[0] + crc_pulses[1] != flips) begin
+      $fatal(1, "%0d crc_error pulses for %0d lost control flits", crc_pulses[0] + crc_pulses[1],
+             flips);
+    end
+    if (released_bad[0] + released_bad[1] != 0) begin
+      $fatal(1, "%0d data slots erased after lost control flits",
+             released_bad[0] + released_bad[1]);
+    end
+    if (released_ok[0] == 0 || released_ok[1] == 0) begin
+      $fatal(1, "no slot released in the control loss run");
+    end
+    $display("RESULT %0d lost control flits, %0d slots released, none erased", flips,
+             released_ok[0] + released_ok[1]);
+  endtask
+
+  // REGULAR PAYLOAD SCENARIO
+  // Every payload pattern at every rotation must lock at the true flit boundary: after the
+  // relock every slot is released with its data and every arrival has the right fields.
+  task automatic run_payloads();
+    payload_e modes[4] = '{PayloadZero, PayloadOnes, PayloadConstant, PayloadCounter};
+    int unsigned locks;
+
+    watchdog_cycles = 2_000_000;
+    start(100.0, -100.0, 0.43, 0);
+    locks = 0;
+    foreach (modes[m]) begin
+      payload_mode = modes[m];
+      // Each step moves the rotation far, so the receiver hunts across many false offsets.
+      for (int step = 0; step < FlitW; step++) begin
+        int rotation;
+        rotation = (step * 17 + m * 5) % FlitW;
+        set_strict(1'b0);
+        u_phy0.relock(rotation);
+        u_phy1.relock((step * 23 + m * 3) % FlitW);
+        wait_frames(RecoverFrames);
+        clear_counts();
+        set_strict(1'b1);
+        wait_frames(1);
+        if (false_syncs[0] + false_syncs[1] != 0) begin
+          $fatal(1, "payload %s rotation %0d: sync entered at a false boundary",
+                 payload_mode.name(), rotation);
+        end
+        for (int n = 0; n < 2; n++) begin
+          if (released_ok[n] == 0 || released_bad[n] != 0 || strict_missing[n] != 0) begin
+            $fatal(1, "payload %s rotation %0d: node %0d released %0d ok, %0d bad",
+                   payload_mode.name(), rotation, n, released_ok[n], released_bad[n]);
+          end
+        end
+        locks += 2;
+      end
+    end
+    if (u_node0.arrive_bad_fields + u_node1.arrive_bad_fields != 0) begin
+      $fatal(1, "marker arrivals with wrong fields after a relock");
+    end
+    if (false_syncs[0] + false_syncs[1] + u_node0.arrive_false + u_node1.arrive_false != 0) begin
+      $fatal(1, "%0d entries into sync at a false boundary, %0d false marker arrivals",
+             false_syncs[0] + false_syncs[1], u_node0.arrive_false + u_node1.arrive_false);
+    end
+    $display("RESULT %0d relocks with regular payloads, all at the true boundary", locks);
+  endtask
+
+  // SHORT CORE RESET SCENARIO
+  // A core reset of 1 to 3 cycles must look like any other to the peer: its receiver loses
+  // alignment, and the link recovers in full.
+  task automatic run_short_reset();
+    int unsigned peer;
+    bit dropped;
+
+    start(100.0, -100.0, 0.43, 0);
+    wait_frames(RecoverFrames);
+    for (int length = 1; length <= 3; length++) begin
+      for (int k = 0; k < 4; k++) begin
+        peer = 1 - k % 2;
+        set_strict(1'b0);
+        wait_cycles(k % 2, $urandom_range(FrameCycles, 1));
+        rst_n[k%2] = 1'b0;
+        wait_cycles(k % 2, length);
+        rst_n[k%2] = 1'b1;
+        dropped = 1'b0;
+        repeat (40) begin
+          wait_cycles(peer, 1);
+          if (!((peer == 0) ? u_node0.stat.aligned : u_node1.stat.aligned)) dropped = 1'b1;
+        end
+        if (!dropped) begin
+          $fatal(1, "node %0d stayed aligned through a %0d-cycle core reset of node %0d", peer,
+                 length, k % 2);
+        end
+        wait_frames(RecoverFrames);
+        clear_counts();
+        set_strict(1'b1);
+        wait_frames(2);
+        check_counts($sformatf("core reset of %0d cycles", length));
+        if (released_ok[0] == 0 || released_ok[1] == 0 || released_bad[0] + released_bad[1] != 0)
+        begin
+          $fatal(1, "link did not recover after a %0d-cycle core reset", length);
+        end
+      end
+    end
+  endtask
+
+  int unsigned check_slots[6] = '{0, 1, 2, 255, 256, 4093};
+
   initial begin
     period = '{0.0, 0.0};
     clock_phase = '{0.0, 0.0};
@@ -565,12 +755,23 @@ module ldr_link_tb;
     clear_counts();
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "traffic";
 
+    // the key words the design uses must be those of the model
+    foreach (check_slots[i]) begin
+      if (ldr_link_pkg::scrambler_word(8'(check_slots[i])) !== key_of(check_slots[i])) begin
+        $fatal(1, "key of slot %0d: design %h, model %h", check_slots[i],
+               ldr_link_pkg::scrambler_word(8'(check_slots[i])), key_of(check_slots[i]));
+      end
+    end
+
     case (scenario)
       "traffic": run_traffic();
       "margin_ahead": run_margin(-3.82);
       "margin_behind": run_margin(3.82);
       "latency": run_latency();
       "marker_gap": run_marker_gap();
+      "short_reset": run_short_reset();
+      "control_loss": run_control_loss();
+      "payloads": run_payloads();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 

@@ -23,7 +23,9 @@ module ldr_link_tb_node
   ldr_marker_if marker ();
   ldr_linkstat_if stat ();
 
-  ldr_link u_link (
+  ldr_link #(
+      .FrameCycles(FrameCycles)
+  ) u_link (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .rx_clk_i  (rx_clk_i),
@@ -51,6 +53,7 @@ module ldr_link_tb_node
   bit              listen_mode = 1'b0;  // no frame: idle flits only
   longint unsigned cycle = 0;
   longint unsigned last_edge_cycle = 0;
+  int unsigned     counter = 0;
 
   function automatic int unsigned choose_slack();
     realtime own_edge[3];
@@ -106,7 +109,16 @@ module ldr_link_tb_node
     end else begin
       tbase.tx_ctrl <= CtrlNone;
     end
-    tx.payload <= {frame[7:0], slot[11:0], 12'($urandom)};
+    unique case (payload_mode)
+      PayloadZero: tx.payload <= '0;
+      PayloadOnes: tx.payload <= '1;
+      PayloadConstant: tx.payload <= 32'h3C5A_A5C3;
+      PayloadCounter: begin
+        tx.payload <= PayloadW'(counter);
+        if (!in_slack && !listen_mode && slot != 0) counter++;
+      end
+      default: tx.payload <= {frame[7:0], slot[11:0], 12'($urandom)};
+    endcase
 
     if (slot >= release_delay[Node]) begin
       release_slot  = slot - release_delay[Node];

@@ -12,7 +12,7 @@ LINT += lint-link
 .PHONY: test-link lint-link
 $(LINK_BUILD)/Vldr_link_tb: $(LINK_TB) rtl/ldr_link.f $(shell sed 's/^-f //' rtl/ldr_link.f 2>/dev/null)
 	@mkdir -p $(LINK_BUILD)
-	$(VERILATOR) --binary $(VFLAGS) --sched-zero-delay -Wno-DECLFILENAME \
+	$(VERILATOR) --binary --timing --assert -j 3 $(VFLAGS) --sched-zero-delay -Wno-DECLFILENAME \
 		-Wno-TIMESCALEMOD --top-module ldr_link_tb --Mdir $(LINK_BUILD)/obj \
 		-o ../Vldr_link_tb $(LINK_RTL) $(LINK_TB) > $(LINK_BUILD)/build.log 2>&1 \
 		|| (cat $(LINK_BUILD)/build.log; exit 1)
@@ -23,6 +23,9 @@ test-link: $(LINK_BUILD)/Vldr_link_tb
 	$(LINK_RUN) +verilator+seed+13 +scenario=margin_ahead
 	$(LINK_RUN) +verilator+seed+14 +scenario=margin_behind
 	$(LINK_RUN) +verilator+seed+15 +scenario=marker_gap
+	$(LINK_RUN) +verilator+seed+16 +scenario=control_loss
+	$(LINK_RUN) +verilator+seed+17 +scenario=short_reset
+	$(LINK_RUN) +verilator+seed+18 +scenario=payloads
 
 lint-link:
 	$(VLINT) --top-module ldr_link_lint $(LINK_RTL) dv/link/ldr_link_lint.sv

@@ -9,6 +9,7 @@ module ldr_frame_chk
 ) (
     input logic                                   clk_i,
     input logic                                   rst_ni,
+    input logic                                   cluster_run_i,
     input frame_mode_e                            mode_q,
     input logic        [     PosW-1:0]            pos_q,
     input logic        [          1:0]            slack_q,
@@ -21,7 +22,8 @@ module ldr_frame_chk
     input logic                                   frame_edge,
     input logic                                   running,
     input logic                                   started,
-    input ctrl_kind_e                             tx_ctrl
+    input ctrl_kind_e                             tx_ctrl,
+    input logic        [          3:0]            tx_state
 );
 
   localparam logic [SlotW-1:0] LastSlot = SlotW'(FrameCycles - 2);
@@ -105,6 +107,15 @@ module ldr_frame_chk
   started_needs_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) started |-> running);
 
+  started_follows_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !after_reset_q |-> started == ($past(
+      cluster_run_i
+  ) && running));
+
+  marker_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (tx_ctrl == CtrlMarker) |->
+                   tx_state == (started ? 4'(StateStarted) : 4'(StateLocked)));
+
   beacon_only_unlocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (tx_ctrl == CtrlBeacon) |-> !running);
 
@@ -128,19 +139,21 @@ endmodule
 bind ldr_frame ldr_frame_chk #(
     .FrameCycles(FrameCycles)
 ) u_ldr_frame_chk (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .mode_q    (mode_q),
-    .pos_q     (pos_q),
-    .slack_q   (slack_q),
-    .join_q    (join_q),
-    .meas_valid(meas_valid),
-    .meas      (meas),
-    .active    (tbase.active),
-    .slot      (tbase.slot),
-    .frame     (tbase.frame),
-    .frame_edge(tbase.frame_edge),
-    .running   (tbase.running),
-    .started   (tbase.started),
-    .tx_ctrl   (tbase.tx_ctrl)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cluster_run_i(cluster_run_i),
+    .mode_q       (mode_q),
+    .pos_q        (pos_q),
+    .slack_q      (slack_q),
+    .join_q       (join_q),
+    .meas_valid   (meas_valid),
+    .meas         (meas),
+    .active       (tbase.active),
+    .slot         (tbase.slot),
+    .frame        (tbase.frame),
+    .frame_edge   (tbase.frame_edge),
+    .running      (tbase.running),
+    .started      (tbase.started),
+    .tx_ctrl      (tbase.tx_ctrl),
+    .tx_state     (tbase.tx_state)
 );

@@ -18,6 +18,8 @@ module ldr_link_chk
     input logic          [     PosW-1:0] release_next,
     input logic                          arrive,
     input ctrl_payload_t                 marker_fields,
+    input logic                          marker_seen,
+    input logic          [    FlitW-1:0] tx_data,
 
     // RECEIVE SIDE
     input logic                         wr_en,
@@ -115,7 +117,22 @@ module ldr_link_chk
       release_gray ^ $past(release_gray)
   ) <= 1);
 
+  // TRANSMIT
+  // Every core reset is followed by QuietFlits zero flits, so a peer loses alignment however
+  // short the reset was.
+  logic [QuietFlits:0] reset_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    reset_seen_q <= {reset_seen_q[QuietFlits-1:0], ~rst_ni};
+  end
+
+  a_quiet_after_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |reset_seen_q |-> tx_data == '0);
+
   // MARKER HAND-OVER
+  a_arrive_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |-> $past(marker_seen));
+
   a_arrive_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arrive |=> !arrive);
 
@@ -151,6 +168,8 @@ bind ldr_link ldr_link_chk u_link_chk (
     .release_next  (release_next),
     .arrive        (arrive_q),
     .marker_fields (marker_q),
+    .marker_seen   (rx_marker_hold.seen),
+    .tx_data       (tx_data_o),
     .wr_en         (wr_en),
     .wr_addr       (wr_addr),
     .pos_q         (u_rx.pos_q),
