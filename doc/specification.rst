@@ -149,14 +149,28 @@ Link flits
 
 A flit is 40 bits: the payload in bits 39..8 and a CRC in bits 7..0. The CRC is CRC-8
 with polynomial x^8 + x^2 + x + 1 (0x07), zero initial value, computed over the payload
-from bit 31 down to bit 0, then exclusive-ORed with a coset constant: 0xA5 for data
-flits and 0x5A for control flits. The code has Hamming distance 4 over the 40 bits,
+as sent from bit 31 down to bit 0, then exclusive-ORed with a coset constant: 0xA5 for
+data flits and 0x5A for control flits. The code has Hamming distance 4 over the 40 bits,
 and the difference of the two constants is not the syndrome of any single-bit error,
 so a single-bit error never turns one class into the other. An all-zero or all-one
-line passes neither check. ``ldr_pkg::make_flit`` builds a flit.
+line passes neither check. ``ldr_pkg::make_flit`` builds a flit from the payload as sent.
+
+Data payloads are scrambled so that the line looks random whatever the shares are. The
+share of transmit slot ``s`` is sent exclusive-ORed with the key word ``K(s mod 256)``.
+The key words are consecutive 32-bit words of the m-sequence ``b`` with
+``b(n+32) = b(n+22) ^ b(n+2) ^ b(n+1) ^ b(n)`` (polynomial x^32 + x^22 + x^2 + x + 1),
+whose first 32 bits are the seed ``0x9E3779B9``, most significant bit first. ``K(j)`` is
+``b(32j) .. b(32j+31)``, with ``b(32j)`` in payload bit 31, so ``K(0)`` is the seed. The
+key restarts at every multiple of 256 slots, where a marker or beacon can frame the
+receiver. Because the CRC covers the payload as sent, delineation and the class check
+need no key, and the class separation above holds on the line unchanged. The scrambler
+is additive, so a line bit error flips exactly one bit of the descrambled share.
 
 A control flit's payload is, from bit 31 down: kind (4 bits), frame number (16),
-sender state (4) and sub-frame index (8).
+sender state (4) and sub-frame index (8). Marker, slack and beacon flits are not
+scrambled. An idle flit carries only its kind, and its other 28 bits are the low bits of
+the sender's running key word, which advances by one word for every idle flit and every
+active cycle.
 
 .. list-table::
    :header-rows: 1
@@ -183,6 +197,13 @@ that is not locked sends a beacon in place of the flit of every 256th cycle, so 
 slots carry no share either.
 The PHY delivers 40-bit words with an unknown but fixed bit rotation, and the receiver
 finds the flit boundary by CRC delineation.
+
+A corrupted control flit costs only that flit. After the last slot of a frame only slack
+and the marker can follow, so the receiver keeps counting through a single failed flit
+there. When data follows, the failed flit was the marker, and the frame is based on its
+position. Such an inferred marker gives no arrival to the frame clock. After every core
+reset the transmitter sends at least ``LossFlits`` (4) zero flits, so every peer loses
+alignment whatever the length of the reset.
 
 Frame schedule
 --------------
@@ -369,7 +390,8 @@ four agreed records are delivered on ``agree`` in the active cycle of slot
 registered in slot 70 and the vote is registered in slot 71. With one arbitrarily
 faulty channel, every fault-free channel delivers the same four records, and the record
 of a fault-free source is delivered as sent. Each lost copy is also counted per link
-(``agree.lost``).
+(``agree.lost``). The agreed records and ``irq_agreed_o`` change in the delivery slot
+itself. A channel delivers nothing until it has seen a slot 0 since its core reset.
 
 Input and output streams
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -377,15 +399,17 @@ Input and output streams
 The input stream feeds a buffer of ``StreamWordsPerRecord`` (2) words.
 ``s_axis_tready_o`` is high in an active cycle when the cluster runs and the buffer has
 room, and it depends on nothing else. In slot 0 the buffered words, oldest first, move
-into the record as words 0 and 1 if the output FIFO has at least 8 free entries, which
-is a whole frame's delivery from four sources. Otherwise they stay in the buffer and
-the record carries none.
+into the record as words 0 and 1 if the cluster runs and the output FIFO has at least 8
+free entries, which is a whole frame's delivery from four sources. Otherwise they stay
+in the buffer and the record carries none. A word accepted in slot 0 itself waits for
+the next frame.
 
 The output FIFO holds 16 words with their keep, last and source. At the delivery slot
 the agreed words are pushed in the order source 0 to 3, word 0 before word 1, skipping
 sources that are excluded in the committed mask and words whose valid bit is clear. A
 word that finds the FIFO full is dropped and counted in ``drop_count`` of its source
-(16 bits, saturating). Because the FIFO level depends only on agreed words and on
+(16 bits, saturating). Pushed words are seen on ``m_axis`` from the next active cycle,
+and nothing is pushed while the cluster is held in reset. Because the FIFO level depends only on agreed words and on
 ``m_axis_tready_i``, which is lockstep-identical, it is the same in every fault-free
 channel, and a fault-free source never loses a word. Only a faulty source that ignores
 the room rule can cause drops, and those are identical everywhere. ``m_axis_tvalid_o``
@@ -496,7 +520,11 @@ travels once every 16 frames. Counters are 16 bits and saturate.
      - uncorrectable words in the last rebuild pass
      - completed scrub passes
 
-A capture's address slice holds the word address in bits 18..0, the requester
+A word with both corrected and uncorrectable codewords is captured as uncorrectable
+only, while its named symbol errors are still counted. Slice 15 counts, in its low half,
+the uncorrectable words of rebuild reads since the last pass started, and in its high
+half the scrub passes completed, one at the edge of every scrubbed frame ``n`` in which
+the low ``WordsLog2 - 6`` bits of ``n >> p`` are all ones. A capture's address slice holds the word address in bits 18..0, the requester
 (``requester_e``: 0 processor, 1 scrub, 2 rebuild) in bits 20..19, the channel named by
 the decoder in bits 22..21 (zero for an uncorrectable word), the codeword index in bits
 24..23 and a valid bit in bit 31. Its syndrome slice holds ``{S2, S1}`` of that codeword
@@ -514,10 +542,14 @@ it is executed or expires. Let ``E`` be the channels that are not excluded and w
 agreed health word shows ``adopted``. At a frame edge a command word ``w`` with an
 operation other than none executes when a strict majority of ``E`` sent ``w`` in the
 frame that ends there: at once when every channel of ``E`` sent it, otherwise once the
-command watchdog has counted ``cmd_watchdog`` such frames. A local command word that has
-not executed ``cmd_watchdog + 2`` frame edges after it was written expires and is
-reported as failed. An executed command clears the matching local command word at the
-same edge.
+command watchdog has counted ``cmd_watchdog`` consecutive frames in which the same word
+held a strict majority (a setting of 0 or 1 executes at the first such frame). A local
+command word that has not executed by the ``cmd_watchdog + 2``-th frame edge after it
+was written expires and is reported as failed. A write in the last slot of a frame
+counts as written in the next frame, and a new write replaces a busy word. An executed
+command clears the matching local command word at the same edge. The command-done event
+reports only the local word, executed or expired. Operation values 0 and 6 to 15 never
+execute and expire as failed.
 
 .. list-table::
    :header-rows: 1
@@ -542,7 +574,10 @@ same edge.
      - clears the local counters and captures in every channel
 
 A command whose condition does not hold executes with no effect and is reported as
-failed. At one edge the order is: command, exclusion by accusation, rebuild decision,
+failed. The exclusion event is reported for an exclusion by command or by accusation,
+not for the channels left out at the power-up start or by adoption. The inclusion event
+is reported for the include command and for a successful rebuild, and the rebuild event
+for both outcomes of a pass. At one edge the order is: command, exclusion by accusation, rebuild decision,
 cluster reset release.
 
 Start, late join and adoption
@@ -551,26 +586,34 @@ Start, late join and adoption
 After a core reset a channel is not adopted and keeps its cluster in reset. Once it is
 locked and receives agreed records, it looks at the other channels' agreed health words.
 
-* If at least two other channels show ``started`` and ``adopted`` and agree on the
-  exclusion mask and the rebuild state, the channel adopts these at the next edge. It
-  is then a late joiner and holds its cluster in reset (``cluster_hold``) until a
-  restart executes. A late joiner takes no part in a pass that is already running.
+* If at least two other channels show ``started`` and ``adopted``, agree on the
+  exclusion mask and show no pass running, the channel adopts that mask at the next
+  edge and applies the rules of that edge with it. It is then a late joiner and holds
+  its cluster in reset (``cluster_hold``) until a restart executes. A channel does not
+  adopt while a pass runs, because it could not time the pass's end.
 * If no channel shows ``started``, the power-up start applies. The start watchdog
   counts frame edges from the edge after the agreed health words first show at least
-  three channels locked, and clears when they show fewer. When all four show
+  three channels locked, and clears when they show fewer. With a first showing in frame
+  ``n`` and three channels locked, the clusters are released at the edge that ends frame
+  ``n + start_watchdog``. When all four show
   ``locked``, or at least three do and the watchdog has reached ``start_watchdog``,
   every locked channel releases its cluster at the next edge. The channels not shown
   locked are excluded, and every released channel is adopted.
 
 The share array is initialized before a channel shows ``locked``, so no cluster leaves
-reset before its zeroing is done.
+reset before its zeroing is done. A channel that stops being locked (its frame clock
+drops out of lock) clears its agreed state, ``started`` included, and holds its cluster
+in reset. It then comes back through late join, or through the power-up start if no
+channel runs.
 
 Exclusion
 ---------
 
 A channel accuses channel ``d`` while its error count for ``d`` reached
 ``accuse_threshold`` in the current or the previous window of ``2**accuse_window``
-frames. The count for ``d`` adds the symbol errors named for ``d`` and the CRC errors,
+frames. Windows end at the edge before a frame number that is a multiple of
+``2**accuse_window``, their counts are not cleared by the clear command or the restart,
+and a threshold of 0 accuses nobody. A channel never accuses itself by count. The count for ``d`` adds the symbol errors named for ``d`` and the CRC errors,
 missing flits and lost exchange copies of the link to ``d``. An adopted channel also
 accuses every adopted channel whose agreed mask differs from its own. At a frame edge
 with no channel excluded, a channel that at least two channels of ``E`` other than
@@ -587,7 +630,8 @@ accepted before the edge and returns their credits, drops a partly received writ
 burst, and lets RMWs past their exchange read finish. The APB access in progress is
 dropped. The input buffer, the output FIFO and the interrupt state are cleared. The
 configuration returns to its reset values, and every cluster-readable status register,
-counter, capture and agreed report copy is cleared. The cluster reset is released at
+counter, capture and agreed report copy is cleared. Exclusions and a running pass are
+kept. The cluster reset is released at
 edge ``R + RestartHoldFrames`` (18 frames), after the pipelines have drained and one
 full report rotation has been received, in the same frame in every channel.
 
@@ -603,8 +647,12 @@ uncorrectable codeword. In ``x`` this rewrites its share from the other three. P
 writes keep writing all four shares, and the write-back drop rule keeps them from being
 overwritten. The pass is done when its last result has been decoded, which happens in
 the same slot everywhere. At the edge after the frame that follows that slot, ``x`` is
-included if no channel of ``E`` shows ``rebuild_error`` in that frame's agreed health
-words. Otherwise ``x`` stays excluded and the failure is reported, with the addresses in
+included if no channel of ``E`` other than ``x`` shows ``rebuild_error`` in that frame's
+agreed health words. The pass is done one active cycle after the slot in which the last
+word's result is decoded. A rebuild write-back that is lost (its queue full, or its
+read never answered because the share array was zeroing) sets ``rebuild_error`` as an
+uncorrectable word does. A reintegrate command during a pass is refused, so a pass is
+never restarted. Otherwise ``x`` stays excluded and the failure is reported, with the addresses in
 the captures, so that software can rewrite those words and repeat the pass.
 
 The scrubber reads the 16 blocks of 4 scrub slots of every frame ``n`` with

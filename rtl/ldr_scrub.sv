@@ -74,8 +74,10 @@ module ldr_scrub
     endcase
   end
 
-  assign scrub_fire = tbase.active && (sched.req_kind == SlotScrub) && regcfg.scrub_en &&
-      scrub_frame;
+  // The scrub waits for the cluster start, because the share array takes no reads while it
+  // is zeroed after a core reset.
+  assign scrub_fire = tbase.active && tbase.started && (sched.req_kind == SlotScrub) &&
+      regcfg.scrub_en && scrub_frame;
 
   assign scrub.rd_valid = rst_ni && scrub_fire;
   assign scrub.rd_addr = WordAddrW'(scrub_addr);
@@ -247,7 +249,6 @@ module ldr_scrub
           tbase.slot,
           tbase.frame_edge,
           tbase.running,
-          tbase.started,
           tbase.tx_ctrl,
           tbase.tx_state,
           tbase.tx_subframe,

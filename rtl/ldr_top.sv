@@ -113,9 +113,17 @@ module ldr_top
   ldr_linkstat_if link_stat0 ();
   ldr_linkstat_if link_stat1 ();
   ldr_linkstat_if link_stat2 ();
+  ldr_axis_if s_axis ();
+  ldr_axis_if m_axis ();
+  ldr_apb_if apb ();
+  ldr_agree_if agree ();
+  ldr_local_if own_rec ();
+  ldr_regcfg_if regcfg ();
+  ldr_fstat_if fstat ();
+  ldr_sstat_if sstat ();
+  ldr_rebuild_if rebuild_ctl ();
 
   logic init_busy;
-  logic cluster_rst_q;
 
   // AXI PORTS
   assign axi.awid = s_axi_awid_i;
@@ -155,7 +163,7 @@ module ldr_top
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .channel_id_i(channel_id_i),
-      .init_busy_i (init_busy),
+      .cluster_run_i(fstat.cluster_run),
       .cfg         (cfg),
       .marker0     (marker0),
       .marker1     (marker1),
@@ -164,18 +172,6 @@ module ldr_top
   );
 
   assign cluster_ce_o = tbase.active;
-
-  // The reset input is ORed in so that the cluster reset is asserted from the first reset
-  // cycle, before the register has seen it.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      cluster_rst_q <= 1'b1;
-    end else begin
-      cluster_rst_q <= ~tbase.started;
-    end
-  end
-
-  assign cluster_rst_o = cluster_rst_q | ~rst_ni;
 
   // SLOT SCHEDULE AND EXCHANGE
   ldr_xsched #(
@@ -199,7 +195,9 @@ module ldr_top
   );
 
   // LINKS
-  ldr_link u_link0 (
+  ldr_link #(
+      .FrameCycles(FrameCycles)
+  ) u_link0 (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .rx_clk_i  (rx_clk_i[0]),
@@ -214,7 +212,9 @@ module ldr_top
       .rx_data_i (rx_data_i[0])
   );
 
-  ldr_link u_link1 (
+  ldr_link #(
+      .FrameCycles(FrameCycles)
+  ) u_link1 (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .rx_clk_i  (rx_clk_i[1]),
@@ -229,7 +229,9 @@ module ldr_top
       .rx_data_i (rx_data_i[1])
   );
 
-  ldr_link u_link2 (
+  ldr_link #(
+      .FrameCycles(FrameCycles)
+  ) u_link2 (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .rx_clk_i  (rx_clk_i[2]),
@@ -275,7 +277,7 @@ module ldr_top
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .channel_id_i(channel_id_i),
-      .flush_i     (1'b0),
+      .flush_i     (fstat.restart),
       .tbase       (tbase),
       .sched       (sched),
       .axi         (axi),
@@ -283,69 +285,121 @@ module ldr_top
       .res         (res)
   );
 
-  // UNBUILT UNITS
-  // Scrub, rebuild, command phase, fault policy and registers are not built yet.
-  // Their ports hold idle values and their schedule slots carry fillers.
-  assign cfg.exclude = '0;
-  assign cfg.link_comp = {NumLinks{LinkCompReset}};
-  assign cfg.scrub_en = 1'b0;
-  assign cfg.rebuild_rate = '0;
+  // CONFIGURATION INTO THE DATAPATH
+  // Rebuild slots are scheduled only while a pass runs.
+  assign cfg.exclude = fstat.exclude;
+  assign cfg.link_comp = regcfg.link_comp;
+  assign cfg.scrub_en = regcfg.scrub_en;
+  assign cfg.rebuild_rate = fstat.rebuild_active ? regcfg.rebuild_rate : '0;
 
-  assign scrub_req.rd_valid = 1'b0;
-  assign scrub_req.rd_addr = '0;
-  assign scrub_req.wr_valid = 1'b0;
-  assign scrub_req.wr_addr = '0;
-  assign scrub_req.wr_share = '0;
-  assign scrub_req.wr_writeback = 1'b1;
-  assign scrub_req.wr_stamp = '0;
-  assign rebuild_req.rd_valid = 1'b0;
-  assign rebuild_req.rd_addr = '0;
-  assign rebuild_req.wr_valid = 1'b0;
-  assign rebuild_req.wr_addr = '0;
-  assign rebuild_req.wr_share = '0;
-  assign rebuild_req.wr_writeback = 1'b1;
-  assign rebuild_req.wr_stamp = '0;
+  // SCRUB AND REBUILD
+  ldr_scrub #(
+      .FrameCycles(FrameCycles),
+      .WordsLog2  (WordsLog2)
+  ) u_scrub (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .channel_id_i(channel_id_i),
+      .tbase       (tbase),
+      .sched  (sched),
+      .regcfg (regcfg),
+      .res    (res),
+      .scrub  (scrub_req),
+      .rebuild(rebuild_req),
+      .ctl    (rebuild_ctl)
+  );
 
-  assign cmd.tx_word = '0;
+  // FAULT POLICY
+  ldr_fault #(
+      .FrameCycles(FrameCycles),
+      .WordsLog2  (WordsLog2)
+  ) u_fault (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .channel_id_i(channel_id_i),
+      .init_busy_i (init_busy),
+      .tbase       (tbase),
+      .res         (res),
+      .proc_mon    (proc_req),
+      .scrub_mon   (scrub_req),
+      .rebuild_mon (rebuild_req),
+      .link_stat0  (link_stat0),
+      .link_stat1  (link_stat1),
+      .link_stat2  (link_stat2),
+      .agree       (agree),
+      .regcfg      (regcfg),
+      .own         (own_rec),
+      .fstat       (fstat),
+      .rebuild     (rebuild_ctl)
+  );
 
-  // Until the register file exists, every APB access completes at once with PSLVERR.
-  logic apb_ready_q;
+  assign cluster_rst_o = ~rst_ni | ~fstat.cluster_run;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      apb_ready_q <= 1'b0;
-    end else begin
-      apb_ready_q <= apb_psel_i & ~apb_penable_i;
-    end
-  end
+  // SOURCE-CONGRUENT EXCHANGE
+  ldr_scx #(
+      .FrameCycles(FrameCycles)
+  ) u_scx (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .channel_id_i(channel_id_i),
+      .tbase       (tbase),
+      .cmd         (cmd),
+      .own         (own_rec),
+      .fstat       (fstat),
+      .regcfg      (regcfg),
+      .agree       (agree),
+      .sstat       (sstat),
+      .s_axis      (s_axis),
+      .m_axis      (m_axis),
+      .irq_req_i   (irq_req_i),
+      .irq_agreed_o(irq_agreed_o)
+  );
 
-  assign apb_prdata_o = '0;
-  assign apb_pready_o = apb_ready_q;
-  assign apb_pslverr_o = apb_ready_q;
+  // REGISTERS
+  ldr_regs #(
+      .FrameCycles(FrameCycles)
+  ) u_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .channel_id_i(channel_id_i),
+      .tbase       (tbase),
+      .apb         (apb),
+      .agree       (agree),
+      .fstat       (fstat),
+      .sstat       (sstat),
+      .regcfg      (regcfg),
+      .irq_o       (irq_o)
+  );
 
-  assign s_axis_tready_o = 1'b0;
-  assign m_axis_tdata_o = '0;
-  assign m_axis_tkeep_o = '0;
-  assign m_axis_tlast_o = 1'b0;
-  assign m_axis_tid_o = '0;
-  assign m_axis_tvalid_o = 1'b0;
-  assign irq_agreed_o = '0;
-  assign irq_o = 1'b0;
+  // STREAM AND APB PORTS
+  assign s_axis.tdata = s_axis_tdata_i;
+  assign s_axis.tkeep = s_axis_tkeep_i;
+  assign s_axis.tlast = s_axis_tlast_i;
+  assign s_axis.tid = '0;
+  assign s_axis.tvalid = s_axis_tvalid_i;
+  assign s_axis_tready_o = s_axis.tready;
 
-  // Fault capture and the command phase would consume these.
-  logic unused_status;
-  assign unused_status = ^{res.erase, res.bad_chan, res.syndrome, link_stat0.aligned,
-                           link_stat0.crc_error, link_stat0.missing, link_stat1.aligned,
-                           link_stat1.crc_error, link_stat1.missing, link_stat2.aligned,
-                           link_stat2.crc_error, link_stat2.missing, cmd.rx_valid, cmd.rx_kind,
-                           cmd.rx_slot, cmd.rx_word, cmd.rx_ok};
+  assign m_axis_tdata_o = m_axis.tdata;
+  assign m_axis_tkeep_o = m_axis.tkeep;
+  assign m_axis_tlast_o = m_axis.tlast;
+  assign m_axis_tid_o = m_axis.tid;
+  assign m_axis_tvalid_o = m_axis.tvalid;
+  assign m_axis.tready = m_axis_tready_i;
 
-  // Inputs of unbuilt units and AXI attributes that are accepted and ignored.
+  assign apb.paddr = apb_paddr_i;
+  assign apb.psel = apb_psel_i;
+  assign apb.penable = apb_penable_i;
+  assign apb.pwrite = apb_pwrite_i;
+  assign apb.pwdata = apb_pwdata_i;
+  assign apb.pstrb = apb_pstrb_i;
+  assign apb.pprot = apb_pprot_i;
+  assign apb_prdata_o = apb.prdata;
+  assign apb_pready_o = apb.pready;
+  assign apb_pslverr_o = apb.pslverr;
+
+  // AXI attributes that are accepted and ignored.
   logic unused_inputs;
   assign unused_inputs = ^{s_axi_awlock_i, s_axi_awcache_i, s_axi_awprot_i, s_axi_arlock_i,
-                           s_axi_arcache_i, s_axi_arprot_i, apb_paddr_i, apb_pwrite_i,
-                           apb_pwdata_i, apb_pstrb_i, apb_pprot_i, s_axis_tdata_i,
-                           s_axis_tkeep_i, s_axis_tlast_i, s_axis_tvalid_i, m_axis_tready_i,
-                           irq_req_i};
+                           s_axi_arcache_i, s_axi_arprot_i};
 
 endmodule

@@ -4,3 +4,7 @@
 -f rtl/ldr_link.f
 -f rtl/ldr_xsched.f
 -f rtl/ldr_frame.f
+-f rtl/ldr_scx.f
+-f rtl/ldr_fault.f
+-f rtl/ldr_scrub.f
+-f rtl/ldr_regs.f
