@@ -53,11 +53,13 @@ Clocks and resets
      - 3
      - synchronous reset of link ``l``'s receive domain, active low
 
-A reset must be held for at least 16 cycles of its clock.
+A core reset may be of any length, down to one cycle. A link receive reset must be held
+for at least 16 cycles of its clock.
 
 * A core reset alone drives ``cluster_rst_o`` high from its first cycle, drops every
   ready and valid output of the AXI target within one cycle, sends zero flits on the
-  links and clears all frame state. After it ends the channel zeroes its share array,
+  links (for at least four cycles after a short reset, so that every neighbour drops its
+  alignment) and clears all frame state. After it ends the channel zeroes its share array,
   resynchronizes to the running channels (late join) and keeps ``cluster_rst_o`` high.
   A channel that joins a running system keeps its cluster in reset until a restart
   command executes.
