@@ -83,6 +83,13 @@ module ldr_tb_axi_bfm
   bit was_running;
   bit armed;
 
+  // PROBE
+  // While set, AR and W are offered with the cluster in reset, and every acceptance is
+  // counted.
+  bit probe_ar = 1'b0;
+  int probe_cycles = 0;
+  int probe_accepts = 0;
+
   // per-frame R beat counts, for throughput
   longint frame_beats[$];
   longint r_beats_total;
@@ -112,6 +119,10 @@ module ldr_tb_axi_bfm
 
   // SEQUENCER
   always @(posedge clk_i) begin
+    if (probe_ar) begin
+      probe_cycles++;
+      if ((arvalid_o && arready_i) || (wvalid_o && wready_i)) probe_accepts++;
+    end
     if (!rst_ni) begin
       rst_low_cycles++;
       // from the first cycle of a reset in operation, from the second at power-up
@@ -152,9 +163,15 @@ module ldr_tb_axi_bfm
   end
 
   task automatic drive_idle();
-    arvalid_o <= 1'b0;
+    arvalid_o <= probe_ar;
+    araddr_o <= '0;
+    arlen_o <= '0;
+    arburst_o <= BurstIncr;
+    arsize_o <= 3'd3;
     awvalid_o <= 1'b0;
-    wvalid_o  <= 1'b0;
+    wvalid_o  <= probe_ar;
+    wstrb_o <= '0;
+    wlast_o <= 1'b1;
     rready_o  <= 1'b0;
     bready_o  <= 1'b0;
   endtask

@@ -477,4 +477,498 @@ package ldr_tb_pkg;
     return (high - low) / NominalPeriod;
   endfunction
 
+  // REGISTER MAP
+  localparam logic [ApbAddrW-1:0] ApbId = 12'h000;
+  localparam logic [31:0] ApbIdValue = 32'h4c44_5243;
+  localparam logic [ApbAddrW-1:0] ApbAccuse = 12'h04c;
+  localparam logic [ApbAddrW-1:0] ApbIrqSourceEnable = 12'h054;  // eight requests per source
+  localparam logic [ApbAddrW-1:0] ApbCmd = 12'h080;
+  localparam logic [ApbAddrW-1:0] ApbIrqStatus = 12'h0c0;
+  localparam logic [ApbAddrW-1:0] ApbIrqEnable = 12'h0c4;
+  localparam logic [ApbAddrW-1:0] ApbFaultStatus = 12'h100;
+  localparam int unsigned ApbWaitStates = 2;
+
+  // EXCHANGE STIMULUS
+  typedef struct {
+    longint issue_cc;
+    logic [ApbAddrW-1:0] addr;
+    logic [ApbDataW-1:0] data;
+    bit write;
+    int tag;
+  } apb_req_t;
+
+  typedef struct {
+    longint cc;
+    logic [ApbDataW-1:0] data;
+    bit slverr;
+    bit dropped;  // cut short by a cluster reset
+    int tag;
+  } apb_rsp_t;
+
+  typedef struct {
+    logic [DataW-1:0] data;
+    logic [StrbW-1:0] keep;
+    bit last;
+  } axis_word_t;
+
+  typedef struct {
+    longint cc;
+    logic [DataW-1:0] data;
+    logic [StrbW-1:0] keep;
+    bit last;
+    logic [ChanW-1:0] tid;
+  } axis_rec_t;
+
+  typedef struct {
+    longint cc;
+    bit ready;
+  } ready_rec_t;
+
+  typedef struct {
+    longint cc;
+    logic [IrqW-1:0] value;
+    bit irq;
+  } irq_rec_t;
+
+  typedef struct {
+    longint cc;  // cluster cycle of slot 0
+    longint frame;  // unwrapped frame number
+  } frame_rec_t;
+
+  apb_req_t apb_queue[NumChannels][$];
+  longint apb_last_cc = -1;  // PREADY cycle of the last lockstep access
+  apb_rsp_t apb_done[NumChannels][$];
+  bit apb_drop_ok = 1'b0;  // a dropped access is expected, for example at a restart
+
+  axis_word_t s_axis_queue[NumChannels][$];
+  int unsigned s_axis_gap_pct = 30;
+  longint unsigned s_axis_rng[NumChannels] = '{default: 64'h1234_5678_9abc_def1};
+  int unsigned m_axis_stall_pct = 0;
+  int unsigned m_axis_salt = 11;
+
+  typedef axis_rec_t axis_queue_t[$];
+
+  axis_rec_t s_in_log[NumChannels][$];  // words accepted on s_axis
+  ready_rec_t s_ready_log[NumChannels][$];  // s_axis_tready of every running cluster cycle
+  axis_rec_t m_log[NumChannels][$];  // words delivered on m_axis
+  irq_rec_t irq_log[NumChannels][$];  // irq_agreed_o and irq_o, on change
+  irq_rec_t irq_req_log[NumChannels][$];  // irq_req_i as driven, on change
+  frame_rec_t frame_log[NumChannels][$];  // slot 0 of every frame seen by a running cluster
+
+  function automatic void s_axis_seed(input int chan, input longint unsigned value);
+    s_axis_rng[chan] = value ^ 64'h2545_f491_4f6c_dd1d;
+    if (s_axis_rng[chan] == 0) s_axis_rng[chan] = 1;
+  endfunction
+
+  function automatic int unsigned s_axis_draw(input int chan);
+    s_axis_rng[chan] ^= s_axis_rng[chan] << 13;
+    s_axis_rng[chan] ^= s_axis_rng[chan] >> 7;
+    s_axis_rng[chan] ^= s_axis_rng[chan] << 17;
+    return int'(s_axis_rng[chan] % 100);
+  endfunction
+
+
+  // LINE SCRAMBLER
+  // Data payloads on the line are XORed with key word K(slot mod 256) of the m-bits_of_key
+  // b(n+32) = b(n+22) ^ b(n+2) ^ b(n+1) ^ b(n), seeded with 0x9E3779B9.
+  localparam logic [PayloadW-1:0] KeySeed = 32'h9E37_79B9;
+
+  function automatic logic [PayloadW-1:0] key_word(input int slot);
+    bit bits_of_key[$];
+    logic [PayloadW-1:0] word;
+    for (int n = 0; n < 32; n++) bits_of_key.push_back(KeySeed[31-n]);
+    for (int n = 0; n < 32 * (slot % 256); n++) begin
+      bits_of_key.push_back(bits_of_key[n+22] ^ bits_of_key[n+2] ^ bits_of_key[n+1] ^ bits_of_key[n]);
+    end
+    for (int i = 0; i < 32; i++) word[31-i] = bits_of_key[32*(slot%256)+i];
+    return word;
+  endfunction
+
+  // COMMAND-PHASE LINE LOG
+  // Per sender and link and frame, the command-phase words as launched and as put on
+  // the line after injected faults. Index is the transmit slot.
+  localparam int unsigned CmdSlots = Cmd2First + Cmd2Slots;
+
+  typedef struct {
+    longint frame;
+    logic [CmdSlots-1:0][PayloadW-1:0] sent;
+    logic [CmdSlots-1:0][PayloadW-1:0] line;
+    logic [CmdSlots-1:0] lost;  // not a good data flit on the line
+    logic [CmdSlots-1:0] seen;  // a data flit was launched in this slot
+  } cmd_frame_t;
+
+  typedef struct {
+    int from_chan;
+    int to_chan;
+    int round;
+    int word;  // -1 for every word of the round
+    logic [PayloadW-1:0] value_xor;
+    bit crc_error;
+    bit active;  // armed at the next marker of the sender
+  } cmd_fault_t;
+
+  cmd_frame_t cmd_log[NumChannels][NumLinks][longint];  // by unwrapped frame number
+  cmd_fault_t cmd_faults[$];
+  int unsigned cmd_faults_applied = 0;
+  ctrl_kind_e ctrl_fault_kind[NumChannels][NumLinks] = '{default: CtrlNone};  // one-shot CRC error on a control flit
+  int unsigned ctrl_faults_applied[ctrl_kind_e];
+
+  function automatic bit is_cmd_slot(input int slot);
+    return (slot >= Cmd1First && slot < Cmd1First + Cmd1Slots) ||
+        (slot >= Cmd2First && slot < Cmd2First + Cmd2Slots);
+  endfunction
+
+  function automatic int cmd_slot_of(input int round, input int word);
+    return round == 1 ? int'(Cmd1First) + word : int'(Cmd2First) + word;
+  endfunction
+
+  function automatic bit bit_majority(input logic a, input logic b, input logic c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
+
+  function automatic logic [PayloadW-1:0] word_majority(input logic [PayloadW-1:0] a,
+                                                        input logic [PayloadW-1:0] b,
+                                                        input logic [PayloadW-1:0] c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
+
+  // Channel reached over link l of channel k, and the link of k that reaches m.
+  function automatic int peer_of(input int k, input int l);
+    return (k + 1 + l) % NumChannels;
+  endfunction
+
+  function automatic int link_of(input int k, input int m);
+    return (m - k + 3) % NumChannels;
+  endfunction
+
+  // The two sources that channel c relays to channel m, lower number first.
+  function automatic int relayed_source(input int c, input int m, input int i);
+    int found;
+    found = 0;
+    for (int s = 0; s < NumChannels; s++) begin
+      if (s == c || s == m) continue;
+      if (found == i) return s;
+      found++;
+    end
+    return -1;
+  endfunction
+
+  // EXCHANGE MODEL
+  // Agreement is computed per receiving channel from what each link actually carried,
+  // so a faulty sender or relay and lost flits need no special case.
+  logic [IrqW-1:0] irq_enable_model[NumChannels] = '{default: '1};
+  localparam int unsigned DeliveryLoadSlot = CmdDeliverySlot;  // first slot showing the agreed requests
+
+  typedef struct {
+    axis_rec_t word;
+    longint frame;
+    longint deliver_cc;
+  } expect_word_t;
+
+  // The model lives in a class so that Verilator calls it instead of inlining it at
+  // every unrolled call site.
+  class ldr_tb_xmodel;
+    static function automatic logic [PayloadW-1:0] line_word(input int k, input int m, input longint frame,
+                                                      input int slot);
+      int l;
+      l = link_of(k, m);
+      if (!cmd_log[k][l].exists(frame)) return '0;
+      if (!cmd_log[k][l][frame].seen[slot] || cmd_log[k][l][frame].lost[slot]) return '0;
+      return cmd_log[k][l][frame].line[slot];
+    endfunction
+
+    static function automatic bit own_record(input int k, input longint frame, output record_t rec);
+      logic [RecordW-1:0] bits;
+      bits = '0;
+      if (!cmd_log[k][0].exists(frame)) return 1'b0;
+      for (int w = 0; w < RecordWords; w++) begin
+        if (!cmd_log[k][0][frame].seen[Cmd1First+w]) return 1'b0;
+        bits[PayloadW*w+:PayloadW] = cmd_log[k][0][frame].sent[Cmd1First+w];
+      end
+      rec = record_t'(bits);
+      return 1'b1;
+    endfunction
+
+    static function automatic record_t agreed_record(input int m, input int s, input longint frame);
+      logic [RecordW-1:0] bits;
+      record_t rec;
+      if (s == m) begin
+        if (!own_record(m, frame, rec)) rec = DefaultRecord;
+        return rec;
+      end
+      for (int w = 0; w < RecordWords; w++) begin
+        logic [PayloadW-1:0] copy[3];
+        int n;
+        copy[0] = line_word(s, m, frame, Cmd1First + w);
+        n = 1;
+        for (int c = 0; c < NumChannels; c++) begin
+          int index;
+          if (c == s || c == m) continue;
+          index = (relayed_source(c, m, 0) == s) ? 0 : 1;
+          copy[n] = line_word(c, m, frame, Cmd2First + RecordWords * index + w);
+          n++;
+        end
+        bits[PayloadW*w+:PayloadW] = word_majority(copy[0], copy[1], copy[2]);
+      end
+      return record_t'(bits);
+    endfunction
+
+    // Round-2 relays of channel c must repeat what c received in round 1.
+    static function automatic int check_relays(input int c, input longint frame);
+      int bad;
+      bad = 0;
+      for (int m = 0; m < NumChannels; m++) begin
+        if (m == c || !cmd_log[c][link_of(c, m)].exists(frame)) continue;
+        for (int i = 0; i < 2; i++) begin
+          int s;
+          s = relayed_source(c, m, i);
+          for (int w = 0; w < RecordWords; w++) begin
+            int slot;
+            logic [PayloadW-1:0] expected;
+            slot = Cmd2First + RecordWords * i + w;
+            expected = line_word(s, c, frame, Cmd1First + w);
+            if (cmd_log[c][link_of(c, m)][frame].sent[slot] !== expected) begin
+              if (bad == 0) begin
+                fail($sformatf("ch%0d frame %0d relays word %0d of ch%0d to ch%0d as %08h, it received %08h",
+                               c, frame, w, s, m, cmd_log[c][link_of(c, m)][frame].sent[slot], expected));
+              end
+              bad++;
+            end
+          end
+        end
+      end
+      return bad;
+    endfunction
+
+    // A channel sends its own record unchanged on all three links.
+    static function automatic int check_round1(input int k, input longint frame);
+      for (int l = 1; l < NumLinks; l++) begin
+        if (!cmd_log[k][l].exists(frame) || !cmd_log[k][0].exists(frame)) continue;
+        for (int w = 0; w < RecordWords; w++) begin
+          if (cmd_log[k][l][frame].sent[Cmd1First+w] !== cmd_log[k][0][frame].sent[Cmd1First+w]) begin
+            fail($sformatf("ch%0d frame %0d sends record word %0d as %08h on link 0 and %08h on link %0d", k,
+                           frame, w, cmd_log[k][0][frame].sent[Cmd1First+w],
+                           cmd_log[k][l][frame].sent[Cmd1First+w], l));
+            return 1;
+          end
+        end
+      end
+      return 0;
+    endfunction
+
+    static function automatic longint slot0_of(input int m, input longint frame);
+      foreach (frame_log[m][i]) if (frame_log[m][i].frame == frame) return frame_log[m][i].cc;
+      return -1;
+    endfunction
+
+    static function automatic logic [IrqW-1:0] irq_req_at(input int k, input longint cc);
+      logic [IrqW-1:0] value;
+      value = '0;
+      foreach (irq_req_log[k][i]) begin
+        if (irq_req_log[k][i].cc > cc) break;
+        value = irq_req_log[k][i].value;
+      end
+      return value;
+    endfunction
+
+
+    // Replays channel m's input buffer and output FIFO over every frame its running
+    // cluster saw, checks its records and s_axis_tready against the room rule, and returns
+    // the m_axis words it must deliver.
+    static function automatic void stream_model(input int m, input bit check_input, output expect_word_t expected[$]);
+      int pushed;
+      int dropped;
+      int popped;
+      int accepted;
+      int moved;
+      int ready_index;
+      int ready_accepted;
+      expected = {};
+      pushed = 0;
+      dropped = 0;
+      popped = 0;
+      accepted = 0;
+      moved = 0;
+      ready_index = 0;
+      ready_accepted = 0;
+
+      foreach (frame_log[m][i]) begin
+        longint cc0;
+        longint deliver;
+        longint frame;
+        record_t own;
+        int level;
+        int buffered;
+        int carry;
+        logic [NumChannels-1:0] excluded;
+
+        frame = frame_log[m][i].frame;
+        cc0 = frame_log[m][i].cc;
+        if (!own_record(m, frame, own)) break;
+        deliver = cc0 + CmdDeliverySlot;
+
+        // s_axis_tready up to and including slot 0, before this frame's move
+        while (ready_index < s_ready_log[m].size() && s_ready_log[m][ready_index].cc <= cc0) begin
+          longint cc;
+          cc = s_ready_log[m][ready_index].cc;
+          while (ready_accepted < s_in_log[m].size() && s_in_log[m][ready_accepted].cc < cc) ready_accepted++;
+          if (check_input && s_ready_log[m][ready_index].ready != (ready_accepted - moved < 2)) begin
+            fail($sformatf("ch%0d s_axis_tready %0b at cc %0d with %0d words buffered", m,
+                           s_ready_log[m][ready_index].ready, cc, ready_accepted - moved));
+          end
+          ready_index++;
+        end
+
+        // room rule at slot 0
+        while (accepted < s_in_log[m].size() && s_in_log[m][accepted].cc < cc0) accepted++;
+        while (popped < m_log[m].size() && m_log[m][popped].cc < cc0) popped++;
+        level = pushed - dropped - popped;
+        buffered = accepted - moved;
+        carry = (level <= 16 - 8) ? (buffered > 2 ? 2 : buffered) : 0;
+        if (check_input) begin
+          if (int'(own.valid0) + int'(own.valid1) != carry || (own.valid1 && !own.valid0)) begin
+            fail($sformatf("ch%0d frame %0d record carries valid1 %b valid0 %b, expected %0d words (%0d buffered, FIFO level %0d), record %064h",
+                           m, frame, own.valid1, own.valid0, carry, buffered, level, own));
+          end else begin
+            if (carry == 0 && buffered > 0) hit("record held back by the room rule");
+            if (carry > 0) hit("stream word in record");
+            for (int w = 0; w < carry; w++) begin
+              axis_rec_t in;
+              logic [DataW-1:0] data;
+              logic [StrbW-1:0] keep;
+              logic last;
+              in = s_in_log[m][moved+w];
+              data = w == 0 ? own.data0 : own.data1;
+              keep = w == 0 ? own.keep0 : own.keep1;
+              last = w == 0 ? own.last0 : own.last1;
+              if (data !== in.data || keep !== in.keep || last !== in.last) begin
+                fail($sformatf("ch%0d frame %0d record word %0d is %016h/%02h/%0b, s_axis gave %016h/%02h/%0b",
+                               m, frame, w, data, keep, last, in.data, in.keep, in.last));
+              end
+            end
+          end
+        end
+        moved += int'(own.valid0) + int'(own.valid1);
+
+        // delivery, source 0 to 3, word 0 before word 1; a pop in the delivery slot frees room
+        while (popped < m_log[m].size() && m_log[m][popped].cc <= deliver) popped++;
+        excluded = own.health.exclude;
+        for (int s = 0; s < NumChannels; s++) begin
+          record_t rec;
+          if (excluded[s]) continue;
+          rec = agreed_record(m, s, frame);
+          for (int w = 0; w < StreamWordsPerRecord; w++) begin
+            expect_word_t item;
+            if (!(w == 0 ? rec.valid0 : rec.valid1)) continue;
+            item.word.cc = 0;
+            item.word.data = w == 0 ? rec.data0 : rec.data1;
+            item.word.keep = w == 0 ? rec.keep0 : rec.keep1;
+            item.word.last = w == 0 ? rec.last0 : rec.last1;
+            item.word.tid = ChanW'(s);
+            item.frame = frame;
+            item.deliver_cc = deliver;
+            pushed++;
+            if (pushed - 1 - dropped - popped >= 16) begin
+              dropped++;
+              hit("stream word dropped");
+            end else begin
+              expected.push_back(item);
+            end
+          end
+        end
+      end
+    endfunction
+  endclass
+
+  function automatic logic [PayloadW-1:0] line_word(input int k, input int m, input longint frame,
+                                                    input int slot);
+    return ldr_tb_xmodel::line_word(k, m, frame, slot);
+  endfunction
+
+  function automatic bit own_record(input int k, input longint frame, output record_t rec);
+    return ldr_tb_xmodel::own_record(k, frame, rec);
+  endfunction
+
+  function automatic record_t agreed_record(input int m, input int s, input longint frame);
+    return ldr_tb_xmodel::agreed_record(m, s, frame);
+  endfunction
+
+  function automatic int check_relays(input int c, input longint frame);
+    return ldr_tb_xmodel::check_relays(c, frame);
+  endfunction
+
+  function automatic int check_round1(input int k, input longint frame);
+    return ldr_tb_xmodel::check_round1(k, frame);
+  endfunction
+
+  function automatic longint slot0_of(input int m, input longint frame);
+    return ldr_tb_xmodel::slot0_of(m, frame);
+  endfunction
+
+  function automatic logic [IrqW-1:0] irq_req_at(input int k, input longint cc);
+    return ldr_tb_xmodel::irq_req_at(k, cc);
+  endfunction
+
+  function automatic void stream_model(input int m, input bit check_input, output expect_word_t expected[$]);
+    ldr_tb_xmodel::stream_model(m, check_input, expected);
+  endfunction
+
+  // CLUSTER CYCLE COUNT
+  // Counts a channel's active cycles as frame number times active cycles per frame plus
+  // slot, from the markers on its link 0, so every channel on one frame numbers its
+  // cycles alike, also after a late join. step() is called at every clock edge and
+  // returns 1 when an active cycle ended, with cc naming that cycle.
+  class ldr_tb_cluster_clock;
+    int chan;
+    int slots_per_frame;
+    longint cc = 0;
+    bit known = 1'b0;
+    bit armed = 1'b0;
+    bit ran = 1'b0;  // the cluster ran in the cycle that ended
+    bit marker = 1'b0;  // that cycle carried the marker, so it was slot 1
+    longint frame = 0;
+    logic [FrameNumW-1:0] last_frame = '0;
+    int rst_low_cycles = 0;
+
+    function new(input int chan_index, input int slots);
+      chan = chan_index;
+      slots_per_frame = slots;
+    endfunction
+
+    function automatic bit step(input logic rst_n, input logic ce, input logic cluster_rst,
+                                input logic [FlitW-1:0] flit);
+      marker = 1'b0;
+      if (!rst_n) begin
+        rst_low_cycles++;
+        known = 1'b0;
+      end else begin
+        rst_low_cycles = 0;
+      end
+      if (cluster_rst === 1'b1 && rst_low_cycles > 1) armed = 1'b1;
+      ran = armed && cluster_rst === 1'b0 && rst_n === 1'b1;
+      if (rst_n !== 1'b1 || ce !== 1'b1) return 1'b0;
+
+      if (flit == make_flit(flit[FlitW-1-:PayloadW], 1'b1) && flit[FlitW-1-:4] == CtrlMarker) begin
+        logic [FrameNumW-1:0] number;
+        longint next;
+        number = flit[FlitW-5-:FrameNumW];
+        if (known) frame += longint'(FrameNumW'(number - last_frame));
+        else frame = longint'(number);
+        last_frame = number;
+        next = frame * slots_per_frame + 1;
+        if (known && ran && next != cc + 1) begin
+          fail($sformatf("ch%0d marker of frame %0d in cluster cycle %0d, expected in %0d", chan, number,
+                         cc + 1, next));
+        end
+        cc = next;
+        known = 1'b1;
+        marker = 1'b1;
+      end else begin
+        cc++;
+      end
+      if (!known) ran = 1'b0;
+      return 1'b1;
+    endfunction
+  endclass
+
 endpackage

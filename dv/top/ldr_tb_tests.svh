@@ -625,11 +625,14 @@ endtask
 
 // Frame skew with spread oscillators and one channel showing different edges.
 task automatic test_skew(input bit early_late);
+  test_skew_ppm(early_late, '{100.0, -100.0, 37.0, -64.0});
+endtask
+
+task automatic test_skew_ppm(input bit early_late, input real ppm[NumChannels]);
   realtime locked;
   real spread;
   int measured;
   int bad;
-  real ppm[NumChannels] = '{100.0, -100.0, 37.0, -64.0};
   bad = 3;
   fault_free = 4'b0111;
   compared = 4'b0111;

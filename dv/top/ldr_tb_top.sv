@@ -4,6 +4,7 @@
 module ldr_tb_top
   import ldr_pkg::*;
   import ldr_tb_pkg::*;
+  import ldr_tb_fault_pkg::*;
 #(
     parameter int unsigned FrameCycles = 512,
     parameter int unsigned WordsLog2 = 12
@@ -32,6 +33,15 @@ module ldr_tb_top
   // CLUSTER
   logic cluster_ce[NumChannels];
   logic cluster_rst[NumChannels];
+  bit [NumChannels-1:0] lockstep_set = '1;  // run the cluster workload and are compared
+  logic [IrqW-1:0] irq_req_drive[NumChannels] = '{default: '0};
+
+  // LINE SIDE OF THE PHYS
+  // Command-phase and control flits are corrupted here, between the channel and its PHY.
+  logic [FlitW-1:0] tx_line[NumChannels][NumLinks];
+  logic [PayloadW-1:0] cmd_keys[CmdSlots];
+
+  initial for (int slot = 0; slot < int'(CmdSlots); slot++) cmd_keys[slot] = key_word(slot);
 
   // CHANNELS
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_chan
@@ -65,17 +75,32 @@ module ldr_tb_top
     logic rvalid;
     logic rready;
 
+    logic [ApbAddrW-1:0] paddr;
+    logic psel;
+    logic penable;
+    logic pwrite;
+    logic [ApbDataW-1:0] pwdata;
+    logic [3:0] pstrb;
+    logic [2:0] pprot;
     logic [ApbDataW-1:0] prdata;
     logic pready;
     logic pslverr;
+    logic [DataW-1:0] s_axis_tdata;
+    logic [StrbW-1:0] s_axis_tkeep;
+    logic s_axis_tlast;
+    logic s_axis_tvalid;
     logic s_axis_tready;
     logic [DataW-1:0] m_axis_tdata;
     logic [StrbW-1:0] m_axis_tkeep;
     logic m_axis_tlast;
     logic [ChanW-1:0] m_axis_tid;
     logic m_axis_tvalid;
+    logic m_axis_tready;
+    logic [IrqW-1:0] irq_req;
     logic [IrqW-1:0] irq_agreed;
     logic irq;
+    longint axis_cc;
+    bit axis_run;
 
     ldr_tb_clock u_clock (.clk_o(clk[ch]));
 
@@ -144,30 +169,30 @@ module ldr_tb_top
         .s_axi_rlast_o(rlast),
         .s_axi_rvalid_o(rvalid),
         .s_axi_rready_i(rready),
-        .apb_paddr_i('0),
-        .apb_psel_i(1'b0),
-        .apb_penable_i(1'b0),
-        .apb_pwrite_i(1'b0),
-        .apb_pwdata_i('0),
-        .apb_pstrb_i('0),
-        .apb_pprot_i('0),
+        .apb_paddr_i(paddr),
+        .apb_psel_i(psel),
+        .apb_penable_i(penable),
+        .apb_pwrite_i(pwrite),
+        .apb_pwdata_i(pwdata),
+        .apb_pstrb_i(pstrb),
+        .apb_pprot_i(pprot),
         .apb_prdata_o(prdata),
         .apb_pready_o(pready),
         .apb_pslverr_o(pslverr),
-        .s_axis_tdata_i('0),
-        .s_axis_tkeep_i('0),
-        .s_axis_tlast_i(1'b0),
-        .s_axis_tvalid_i(1'b0),
+        .s_axis_tdata_i(s_axis_tdata),
+        .s_axis_tkeep_i(s_axis_tkeep),
+        .s_axis_tlast_i(s_axis_tlast),
+        .s_axis_tvalid_i(s_axis_tvalid),
         .s_axis_tready_o(s_axis_tready),
         .m_axis_tdata_o(m_axis_tdata),
         .m_axis_tkeep_o(m_axis_tkeep),
         .m_axis_tlast_o(m_axis_tlast),
         .m_axis_tid_o(m_axis_tid),
         .m_axis_tvalid_o(m_axis_tvalid),
-        .m_axis_tready_i(1'b1),
+        .m_axis_tready_i(m_axis_tready),
         .cluster_ce_o(cluster_ce[ch]),
         .cluster_rst_o(cluster_rst[ch]),
-        .irq_req_i('0),
+        .irq_req_i(irq_req),
         .irq_agreed_o(irq_agreed),
         .irq_o(irq),
         .tx_data_o(tx_data[ch]),
@@ -224,16 +249,130 @@ module ldr_tb_top
         .flit_i(tx_data[ch][0])
     );
 
-    // Ports of units not built yet stay quiet, and a channel in reset sends zero flits.
+    ldr_tb_axis_bfm #(
+        .Chan(ch),
+        .FrameCycles(FrameCycles)
+    ) u_axis (
+        .clk_i(clk[ch]),
+        .rst_ni(rst_n[ch]),
+        .cluster_ce_i(cluster_ce[ch]),
+        .cluster_rst_i(cluster_rst[ch]),
+        .tx_flit_i(tx_data[ch][0]),
+        .s_tdata_o(s_axis_tdata),
+        .s_tkeep_o(s_axis_tkeep),
+        .s_tlast_o(s_axis_tlast),
+        .s_tvalid_o(s_axis_tvalid),
+        .s_tready_i(s_axis_tready),
+        .m_tdata_i(m_axis_tdata),
+        .m_tkeep_i(m_axis_tkeep),
+        .m_tlast_i(m_axis_tlast),
+        .m_tid_i(m_axis_tid),
+        .m_tvalid_i(m_axis_tvalid),
+        .m_tready_o(m_axis_tready),
+        .irq_req_drive_i(irq_req_drive[ch]),
+        .irq_req_o(irq_req),
+        .irq_agreed_i(irq_agreed),
+        .irq_i(irq),
+        .cc_o(axis_cc),
+        .run_o(axis_run)
+    );
+
+    ldr_tb_apb_bfm #(
+        .Chan(ch),
+        .FrameCycles(FrameCycles)
+    ) u_apb (
+        .clk_i(clk[ch]),
+        .rst_ni(rst_n[ch]),
+        .cluster_ce_i(cluster_ce[ch]),
+        .cluster_rst_i(cluster_rst[ch]),
+        .tx_flit_i(tx_data[ch][0]),
+        .paddr_o(paddr),
+        .psel_o(psel),
+        .penable_o(penable),
+        .pwrite_o(pwrite),
+        .pwdata_o(pwdata),
+        .pstrb_o(pstrb),
+        .pprot_o(pprot),
+        .prdata_i(prdata),
+        .pready_i(pready),
+        .pslverr_i(pslverr)
+    );
+
+    // A channel in core reset sends zero flits.
     int reset_cycles;
 
     always @(posedge clk[ch]) begin
       reset_cycles = rst_n[ch] ? 0 : reset_cycles + 1;
-      if (rst_n[ch] && (s_axis_tready || m_axis_tvalid || irq || irq_agreed != '0)) begin
-        fail($sformatf("ch%0d stream or interrupt output active", ch));
-      end
       if (reset_cycles > 1 && tx_data[ch] != '0) begin
         fail($sformatf("ch%0d sends a nonzero flit in core reset", ch));
+      end
+    end
+
+    // COMMAND-PHASE LOG AND FAULTS
+    // The flit is taken at the falling edge, when the channel's output is stable, and
+    // the PHY samples the line at the next rising edge, so the latency is unchanged.
+    for (genvar l = 0; l < NumLinks; l++) begin : g_tx
+      int position = -1;
+      cmd_frame_t entry;
+
+      initial tx_line[ch][l] = '0;
+
+      always @(negedge clk[ch]) begin
+        logic [FlitW-1:0] flit;
+        logic [FlitW-1:0] line;
+        bit ctrl;
+        bit data;
+        ctrl_kind_e kind;
+        flit = tx_data[ch][l];
+        line = flit;
+        ctrl = flit == make_flit(flit[FlitW-1-:PayloadW], 1'b1);
+        data = flit == make_flit(flit[FlitW-1-:PayloadW], 1'b0);
+        kind = ctrl_kind_e'(flit[FlitW-1-:4]);
+
+        if (ctrl && kind == CtrlMarker) begin
+          position = 0;
+          entry.frame = longint'(flit[FlitW-5-:FrameNumW]);
+          entry.seen = '0;
+          entry.lost = '1;
+          entry.sent = '0;
+          entry.line = '0;
+          foreach (cmd_faults[i]) begin
+            if (cmd_faults[i].from_chan == ch && link_of(ch, cmd_faults[i].to_chan) == l) cmd_faults[i].active = 1'b1;
+          end
+        end else if (!(ctrl && kind == CtrlSlack) && position >= 0) begin
+          position++;
+        end
+
+        if (data && position >= 0 && position < int'(CmdSlots) && is_cmd_slot(position)) begin
+          logic [PayloadW-1:0] payload;
+          bit bad_crc;
+          payload = flit[FlitW-1-:PayloadW] ^ cmd_keys[position];
+          bad_crc = 1'b0;
+          foreach (cmd_faults[i]) begin
+            if (cmd_faults[i].active && cmd_faults[i].from_chan == ch && link_of(ch, cmd_faults[i].to_chan) == l &&
+                (cmd_faults[i].word < 0 ? is_cmd_slot(position) && (position < int'(Cmd2First)) == (cmd_faults[i].round == 1)
+                                         : position == cmd_slot_of(cmd_faults[i].round, cmd_faults[i].word))) begin
+              payload ^= cmd_faults[i].value_xor;
+              bad_crc |= cmd_faults[i].crc_error;
+              cmd_faults_applied++;
+            end
+          end
+          line = make_flit(payload ^ cmd_keys[position], 1'b0) ^ FlitW'(bad_crc);
+          entry.sent[position] = flit[FlitW-1-:PayloadW] ^ cmd_keys[position];
+          entry.line[position] = payload;
+          entry.seen[position] = 1'b1;
+          entry.lost[position] = bad_crc;
+          if (position == int'(CmdSlots) - 1) cmd_log[ch][l][entry.frame] = entry;
+        end
+
+        if (ctrl && ctrl_fault_kind[ch][l] == kind && kind != CtrlNone) begin
+          line = flit ^ FlitW'(1);
+          ctrl_fault_kind[ch][l] = CtrlNone;
+          if (ctrl_faults_applied.exists(kind)) ctrl_faults_applied[kind]++;
+          else ctrl_faults_applied[kind] = 1;
+        end
+
+        tx_line[ch][l] <= line;
       end
     end
   end
@@ -250,7 +389,7 @@ module ldr_tb_top
           .Latency(PhyLatency)
       ) u_phy (
           .tx_clk_i  (clk[k]),
-          .tx_data_i (tx_data[k][l]),
+          .tx_data_i (tx_line[k][l]),
           .rx_clk_o  (phy_clk[Dest][DestLink]),
           .rx_valid_o(phy_valid[Dest][DestLink]),
           .rx_data_o (phy_data[Dest][DestLink])
@@ -383,6 +522,208 @@ module ldr_tb_top
     return -1;
   endfunction
 
+
+  // LOCKSTEP APB
+  int apb_tag = 0;
+
+  function automatic longint axis_cc(input int chan);
+    case (chan)
+      0: return g_chan[0].u_axis.cc;
+      1: return g_chan[1].u_axis.cc;
+      2: return g_chan[2].u_axis.cc;
+      default: return g_chan[3].u_axis.cc;
+    endcase
+  endfunction
+
+  function automatic bit axis_running(input int chan);
+    case (chan)
+      0: return g_chan[0].u_axis.run;
+      1: return g_chan[1].u_axis.run;
+      2: return g_chan[2].u_axis.run;
+      default: return g_chan[3].u_axis.run;
+    endcase
+  endfunction
+
+  task automatic apb_access(input bit write, input logic [ApbAddrW-1:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit slverr);
+    longint issue;
+    int tag;
+    int reference;
+    int guard;
+    bit all;
+    apb_rsp_t answer[NumChannels];
+    rdata = '0;
+    slverr = 1'b1;
+    issue = 0;
+    reference = -1;
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      if (!lockstep_set[ch]) continue;
+      if (reference < 0) reference = ch;
+      if (axis_cc(ch) > issue) issue = axis_cc(ch);
+    end
+    if (reference < 0) begin
+      fail("APB access with an empty lockstep set");
+      return;
+    end
+    issue += 8;
+    tag = ++apb_tag;
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      if (lockstep_set[ch]) apb_queue[ch].push_back('{issue_cc: issue, addr: addr, data: wdata, write: write, tag: tag});
+    end
+
+    guard = 0;
+    do begin
+      @(posedge clk[reference]);
+      all = 1'b1;
+      for (int ch = 0; ch < NumChannels; ch++) begin
+        bit found;
+        if (!lockstep_set[ch]) continue;
+        found = 1'b0;
+        foreach (apb_done[ch][i]) begin
+          if (apb_done[ch][i].tag == tag) begin
+            answer[ch] = apb_done[ch][i];
+            found = 1'b1;
+          end
+        end
+        if (!found) all = 1'b0;
+      end
+      if (++guard > 8 * FrameCycles) begin
+        fail($sformatf("APB %s of %03h issued at cc %0d never completed", write ? "write" : "read", addr, issue));
+        for (int ch = 0; ch < NumChannels; ch++) apb_queue[ch] = {};
+        return;
+      end
+    end while (!all);
+
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      if (!lockstep_set[ch] || ch == reference) continue;
+      if (answer[ch].cc != answer[reference].cc || answer[ch].slverr != answer[reference].slverr ||
+          (!write && answer[ch].data !== answer[reference].data)) begin
+        fail($sformatf("APB %s of %03h: ch%0d completed at cc %0d with %08h slverr %0b, ch%0d at cc %0d with %08h slverr %0b",
+                       write ? "write" : "read", addr, reference, answer[reference].cc, answer[reference].data,
+                       answer[reference].slverr, ch, answer[ch].cc, answer[ch].data, answer[ch].slverr));
+      end
+    end
+    rdata = answer[reference].data;
+    slverr = answer[reference].slverr;
+    apb_last_cc = answer[reference].cc;
+    hit(write ? "APB write" : "APB read");
+  endtask
+
+  task automatic apb_write(input logic [ApbAddrW-1:0] addr, input logic [31:0] data, output bit slverr);
+    logic [31:0] unused;
+    apb_access(1'b1, addr, data, unused, slverr);
+  endtask
+
+  task automatic apb_read(input logic [ApbAddrW-1:0] addr, output logic [31:0] data, output bit slverr);
+    apb_access(1'b0, addr, '0, data, slverr);
+  endtask
+
+  // STREAMS AND INTERRUPTS
+  task automatic stream_push(input int chan, input logic [63:0] data, input logic [7:0] keep, input bit last);
+    s_axis_queue[chan].push_back('{data: data, keep: keep, last: last});
+  endtask
+
+  function automatic axis_queue_t stream_received(input int chan);
+    return m_log[chan];
+  endfunction
+
+  function automatic logic [IrqW:0] irq_at(input int chan, input longint cc);
+    logic [IrqW:0] value;
+    value = 'x;
+    foreach (irq_log[chan][i]) begin
+      if (irq_log[chan][i].cc > cc) break;
+      value = {irq_log[chan][i].irq, irq_log[chan][i].value};
+    end
+    return value;
+  endfunction
+
+  // m_axis words and interrupt outputs of every lockstep channel must match, cycle for
+  // cycle, over the cluster cycles from first_cc up to the horizon.
+  function automatic void compare_exchange(input longint first_cc, input longint horizon);
+    int reference;
+    reference = -1;
+    for (int ch = 0; ch < NumChannels; ch++) if (lockstep_set[ch] && reference < 0) reference = ch;
+    if (reference < 0) return;
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      axis_rec_t ref_words[$];
+      axis_rec_t words[$];
+      longint changes[$];
+      if (!lockstep_set[ch] || ch == reference) continue;
+
+      foreach (m_log[reference][i]) if (m_log[reference][i].cc >= first_cc && m_log[reference][i].cc < horizon) ref_words.push_back(m_log[reference][i]);
+      foreach (m_log[ch][i]) if (m_log[ch][i].cc >= first_cc && m_log[ch][i].cc < horizon) words.push_back(m_log[ch][i]);
+      if (ref_words.size() != words.size()) begin
+        fail($sformatf("ch%0d and ch%0d delivered %0d and %0d m_axis words", reference, ch, ref_words.size(),
+                       words.size()));
+      end
+      foreach (words[i]) begin
+        if (i >= ref_words.size()) break;
+        if (words[i] != ref_words[i]) begin
+          fail($sformatf("m_axis word %0d: ch%0d cc %0d %016h/%02h/%0b id %0d, ch%0d cc %0d %016h/%02h/%0b id %0d", i,
+                         reference, ref_words[i].cc, ref_words[i].data, ref_words[i].keep, ref_words[i].last,
+                         ref_words[i].tid, ch, words[i].cc, words[i].data, words[i].keep, words[i].last,
+                         words[i].tid));
+          break;
+        end
+      end
+
+      foreach (irq_log[reference][i]) if (irq_log[reference][i].cc >= first_cc && irq_log[reference][i].cc < horizon) changes.push_back(irq_log[reference][i].cc);
+      foreach (irq_log[ch][i]) if (irq_log[ch][i].cc >= first_cc && irq_log[ch][i].cc < horizon) changes.push_back(irq_log[ch][i].cc);
+      changes.push_back(first_cc);
+      foreach (changes[i]) begin
+        if (irq_at(reference, changes[i]) !== irq_at(ch, changes[i])) begin
+          fail($sformatf("cc %0d: ch%0d shows irq_o %0b irq_agreed_o %02h, ch%0d shows %0b %02h", changes[i],
+                         reference, irq_at(reference, changes[i]) >> IrqW, IrqW'(irq_at(reference, changes[i])),
+                         ch, irq_at(ch, changes[i]) >> IrqW, IrqW'(irq_at(ch, changes[i]))));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // First cluster cycle that every lockstep channel has logged.
+  function automatic longint exchange_start();
+    longint first;
+    first = 0;
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      if (lockstep_set[ch] && frame_log[ch].size() != 0 && frame_log[ch][0].cc > first) first = frame_log[ch][0].cc;
+    end
+    return first;
+  endfunction
+
+  function automatic longint exchange_horizon();
+    longint horizon;
+    horizon = NoCycle;
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      if (lockstep_set[ch] && axis_cc(ch) < horizon) horizon = axis_cc(ch);
+    end
+    return horizon;
+  endfunction
+
+  // COMMAND-PHASE FAULTS
+  // round 1, word 0 to 7, or round 2, word 0 to 15 (relay slot minus Cmd2First); word -1
+  // covers the whole round. The fault applies from the sender's next marker on.
+  task automatic cmd_fault(input int from_chan, input int to_chan, input int round, input int word,
+                           input logic [31:0] value_xor, input bit crc_error);
+    cmd_faults.push_back('{from_chan: from_chan, to_chan: to_chan, round: round, word: word,
+                           value_xor: value_xor, crc_error: crc_error, active: 1'b0});
+  endtask
+
+  task automatic cmd_fault_clear(input int from_chan, input int to_chan);
+    for (int i = cmd_faults.size() - 1; i >= 0; i--) begin
+      if (cmd_faults[i].from_chan == from_chan && (to_chan < 0 || cmd_faults[i].to_chan == to_chan)) cmd_faults.delete(i);
+    end
+  endtask
+
+  task automatic cmd_fault_clear_all();
+    cmd_faults = {};
+  endtask
+
+  // One CRC error on the next control flit of the given kind from one channel to another.
+  task automatic ctrl_fault(input int from_chan, input int to_chan, input ctrl_kind_e kind);
+    ctrl_fault_kind[from_chan][link_of(from_chan, to_chan)] = kind;
+  endtask
+
   // WATCHDOG
   longint tick = 0;
   longint watchdog_limit = 200000;
@@ -411,9 +752,9 @@ module ldr_tb_top
     end
   end
 
+  `include "ldr_tb_tests.svh"
   `include "ldr_tb_backdoor.svh"
   `include "ldr_tb_tests_scx.svh"
   `include "ldr_tb_tests_fault.svh"
-  `include "ldr_tb_tests.svh"
 
 endmodule

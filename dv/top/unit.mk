@@ -1,9 +1,12 @@
 TESTS += test-top
 
 TOP_TB_SRC := dv/top/ldr_tb_pkg.sv dv/common/ldr_phy_model.sv dv/top/ldr_tb_clock.sv \
-  dv/top/ldr_tb_frame_mon.sv dv/top/ldr_tb_link_probe.sv dv/top/ldr_tb_axi_bfm.sv dv/top/ldr_tb_top.sv
+  dv/top/ldr_tb_frame_mon.sv dv/top/ldr_tb_link_probe.sv dv/top/ldr_tb_axi_bfm.sv \
+  dv/top/ldr_tb_axis_bfm.sv dv/top/ldr_tb_apb_bfm.sv dv/top/ldr_tb_fault_pkg.sv dv/top/ldr_tb_top.sv
 TOP_TB_DEPS := $(TOP_TB_SRC) $(wildcard dv/top/*.svh rtl/*.sv rtl/*.f rtl/chk/*.sv)
-TOP_TB_FLAGS := --binary --timing --assert -j 0 -O2 --x-assign unique --x-initial unique \
+# Loops are not unrolled, because every test task is inlined into one function and unrolled
+# channel loops inside it make that function too large to compile in reasonable time.
+TOP_TB_FLAGS := --binary --timing --assert -j 3 -O2 --unroll-count 1 --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Idv/top --top-module ldr_tb_top -GWordsLog2=12
 
 # One build per frame length, since FrameCycles is a parameter of ldr_top.
