@@ -10,6 +10,7 @@ package ldr_axi_pkg;
   localparam int unsigned BeatW = $clog2(MaxBurstBeats);  // beat index of a legal burst
   localparam int unsigned PageW = 12;  // 4 KiB boundary
   localparam int unsigned MaxSize = WordOffsetW;  // 8-byte beats
+  localparam int unsigned SizeSelW = $clog2(MaxSize + 1);
 
   // Share request to decoded word, in slots. The R buffer write takes the last slot.
   localparam int unsigned ResultDelay = ReadLatency - ArToReq - 1;
@@ -26,6 +27,7 @@ package ldr_axi_pkg;
   localparam int unsigned WriteTagW = $clog2(WriteBursts);
 
   typedef logic [WordAddrW-1:0] word_addr_t;
+  typedef logic [MaxBurstBeats-1:0] len_mask_t;  // one bit per legal burst length
 
   // BURST RULES
   function automatic logic [WordOffsetW-1:0] size_mask(input logic [SizeW-1:0] size);
@@ -39,20 +41,43 @@ package ldr_axi_pkg;
     return mask;
   endfunction
 
+  // Carry out of a + b from generate and propagate terms, which keeps it two gates deep.
+  function automatic logic beat_carry(input logic [BeatW-1:0] a, input logic [BeatW-1:0] b);
+    logic carry;
+    logic propagate;
+    carry = 1'b0;
+    for (int unsigned i = 0; i < BeatW; i++) begin
+      propagate = 1'b1;
+      for (int unsigned j = i + 1; j < BeatW; j++) begin
+        propagate = propagate && (a[j] || b[j]);
+      end
+      carry = carry || (a[i] && b[i] && propagate);
+    end
+    return carry;
+  endfunction
+
   // Not INCR, longer than 16 beats, wider than the bus or past a 4 KiB boundary.
+  // ARREADY depends on this rule, so it is written for depth. A legal burst crosses when its
+  // beat index in the page plus ARLEN carries out, and only the top 16 beats of a page can
+  // carry, so each size needs a 4-bit carry and an AND of the page bits above it. The
+  // length and size limits test the upper bits, which is exact while MaxBurstBeats and
+  // MaxSize + 1 are powers of two.
   function automatic logic burst_error(input logic [PageW-1:0] offset, input logic [LenW-1:0] len,
                                        input logic [SizeW-1:0] size,
                                        input logic [BurstW-1:0] burst);
-    logic [PageW:0] page_end;
-    logic [PageW:0] span;
-    if (burst != BurstIncr || len >= LenW'(MaxBurstBeats) || size > SizeW'(MaxSize)) begin
-      return 1'b1;
+    logic page_cross;
+    logic size_match;
+    logic page_top;
+    logic carry;
+    page_cross = 1'b0;
+    for (int unsigned s = 0; s <= MaxSize; s++) begin
+      size_match = (size[SizeSelW-1:0] == SizeSelW'(s));
+      page_top = &(offset | PageW'((1 << (s + BeatW)) - 1));
+      carry = beat_carry(len[BeatW-1:0], offset[s+:BeatW]);
+      page_cross = page_cross || (size_match && page_top && carry);
     end
-    span = (PageW + 1)'(len[BeatW-1:0]) + 1'b1;
-    span = span << size;
-    page_end = {1'b0, offset[PageW-1:WordOffsetW], offset[WordOffsetW-1:0] & ~size_mask(size)} +
-        span;
-    return page_end > (PageW + 1)'(1 << PageW);
+    return (burst != BurstIncr) || (len[LenW-1:BeatW] != '0) || (size[SizeW-1:SizeSelW] != '0) ||
+        page_cross;
   endfunction
 
   // Next beat of an INCR burst: the aligned address plus one transfer.

@@ -75,9 +75,14 @@ module ldr_axi_rd
 
   // AR GATING
   logic                        ar_error;
+  logic                        taken_error;  // error of an accepted burst
+  logic       [      LenW-1:0] taken_len;
   logic       [   CreditW-1:0] ar_credits;
   logic       [   CreditW-1:0] credit_used_q;
-  logic       [   CreditW-1:0] credit_free;
+  logic       [   CreditW-1:0] credit_used_d;
+  len_mask_t                   credit_fits_q;  // bit k: k+1 credits are free
+  len_mask_t                   fits_pick;
+  logic                        credit_fits;
   logic                        queue_clear;
   logic                        ar_fire;
 
@@ -126,8 +131,29 @@ module ldr_axi_rd
 
   // AR HANDSHAKE
   assign ar_error = burst_error(araddr_i[PageW-1:0], arlen_i, arsize_i, arburst_i);
-  assign ar_credits = ar_error ? CreditW'(1) : CreditW'(arlen_i[BeatW-1:0]) + 1'b1;
-  assign credit_free = CreditW'(RbufBeats) - credit_used_q;
+
+  // Registers load the error and ARLEN only with ARVALID high, so copies gated by ARVALID
+  // serve them and keep their load off the ARREADY path.
+  assign taken_error = arvalid_i && ar_error;
+  assign taken_len = arvalid_i ? arlen_i : '0;
+  assign ar_credits = taken_error ? CreditW'(1) : CreditW'(taken_len[BeatW-1:0]) + 1'b1;
+
+  // The credit check of every burst length is registered a cycle ahead, so that the AR
+  // payload reaches ARREADY through the error rule and a 16-way select only. The select
+  // takes the high ARLEN bits first, which leaves the low bits that start the 4 KiB carry
+  // with one load each.
+  always_comb begin
+    fits_pick = credit_fits_q;
+    for (int b = BeatW - 1; b >= 0; b--) begin
+      if (arlen_i[b]) begin
+        fits_pick = fits_pick >> (1 << b);
+      end
+    end
+  end
+
+  // Bit 0 is set whenever any other bit is, so the single credit of an error burst can be
+  // ORed in last.
+  assign credit_fits = fits_pick[0] || (ar_error && credit_fits_q[0]);
 
   // Nothing older may still wait for a processor slot in the next slot.
   assign queue_clear = (!cur_valid_q || (issue_slot && (cur_left_q == '0))) &&
@@ -135,7 +161,7 @@ module ldr_axi_rd
 
   assign arready_o = rst_ni && active_i && started_i && !flush_i && (ar_kind_i == SlotProc) &&
       queue_clear &&
-      (burst_count_q < (BurstPtrW + 1)'(BurstSlots)) && (credit_free >= ar_credits) &&
+      (burst_count_q < (BurstPtrW + 1)'(BurstSlots)) && credit_fits &&
       !error_busy_q;
   assign ar_fire = arvalid_i && arready_o;
 
@@ -157,9 +183,9 @@ module ldr_axi_rd
     if (active_i) begin
       if (ar_fire) begin
         cur_addr_q  <= araddr_i;
-        cur_left_q  <= ar_error ? '0 : arlen_i[BeatW-1:0];
+        cur_left_q  <= taken_error ? '0 : taken_len[BeatW-1:0];
         cur_size_q  <= arsize_i;
-        cur_error_q <= ar_error;
+        cur_error_q <= taken_error;
       end else if (issue_beat) begin
         cur_addr_q <= next_addr(cur_addr_q, cur_size_q);
         cur_left_q <= cur_left_q - 1'b1;
@@ -234,12 +260,10 @@ module ldr_axi_rd
       rbuf_wr_q <= '0;
       rbuf_rd_q <= '0;
       rbuf_count_q <= '0;
-      credit_used_q <= '0;
     end else if (active_i && flush_i) begin
       rbuf_wr_q <= '0;
       rbuf_rd_q <= '0;
       rbuf_count_q <= '0;
-      credit_used_q <= '0;
     end else if (active_i) begin
       if (result_beat) begin
         rbuf_wr_q <= (rbuf_wr_q == RbufPtrW'(RbufBeats - 1)) ? '0 : rbuf_wr_q + 1'b1;
@@ -247,8 +271,35 @@ module ldr_axi_rd
       if (entry_pop) begin
         rbuf_rd_q <= (rbuf_rd_q == RbufPtrW'(RbufBeats - 1)) ? '0 : rbuf_rd_q + 1'b1;
       end
-      rbuf_count_q  <= rbuf_count_q + CreditW'(result_beat) - CreditW'(entry_pop);
-      credit_used_q <= credit_used_q + (ar_fire ? ar_credits : '0) - CreditW'(entry_pop);
+      rbuf_count_q <= rbuf_count_q + CreditW'(result_beat) - CreditW'(entry_pop);
+    end
+  end
+
+  // CREDITS
+  function automatic len_mask_t fits_of(input logic [CreditW-1:0] used);
+    len_mask_t fits;
+    for (int unsigned k = 0; k < MaxBurstBeats; k++) begin
+      fits[k] = (used <= CreditW'(RbufBeats - 1 - k));
+    end
+    return fits;
+  endfunction
+
+  always_comb begin
+    credit_used_d = credit_used_q;
+    if (active_i && flush_i) begin
+      credit_used_d = '0;
+    end else if (active_i) begin
+      credit_used_d = credit_used_q + (ar_fire ? ar_credits : '0) - CreditW'(entry_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      credit_used_q <= '0;
+      credit_fits_q <= fits_of('0);
+    end else begin
+      credit_used_q <= credit_used_d;
+      credit_fits_q <= fits_of(credit_used_d);
     end
   end
 
@@ -256,8 +307,8 @@ module ldr_axi_rd
   always_ff @(posedge clk_i) begin
     if (active_i && ar_fire) begin
       burst_id_q[burst_wr_q]    <= arid_i;
-      burst_len_q[burst_wr_q]   <= arlen_i;
-      burst_error_q[burst_wr_q] <= ar_error;
+      burst_len_q[burst_wr_q]   <= taken_len;
+      burst_error_q[burst_wr_q] <= taken_error;
     end
   end
 
@@ -282,7 +333,7 @@ module ldr_axi_rd
         burst_rd_q <= burst_rd_q + 1'b1;
       end
       burst_count_q <= burst_count_q + (BurstPtrW + 1)'(ar_fire) - (BurstPtrW + 1)'(burst_pop);
-      if (ar_fire && ar_error) begin
+      if (ar_fire && taken_error) begin
         error_busy_q <= 1'b1;
       end else if (burst_pop && burst_error_q[burst_rd_q]) begin
         error_busy_q <= 1'b0;

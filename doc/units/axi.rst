@@ -80,6 +80,32 @@ cycle after the last older beat has left.
    * - longest legal burst
      - 16 beats
 
+ARREADY timing
+~~~~~~~~~~~~~~
+
+ARREADY depends on the AR payload, because the credits needed follow ARLEN and the error
+rule, but it never depends on ARVALID. The block budget leaves an input-to-output path
+only 20% of the clock period (417 ps at 480 MHz), so the payload passes through as little
+logic as possible:
+
+* The credit check is registered one cycle ahead. ``credit_fits_q`` holds one bit per
+  burst length, and bit ``k`` is set when ``k+1`` credits will be free. It is computed from
+  the next value of the used-credit count, so it is exact in every cycle.
+* ARREADY selects bit ``ARLEN[3:0]`` of it, or bit 0 for an error burst, and ANDs it with
+  the other conditions, which depend on no AXI input. The select takes ``ARLEN[3]``
+  first, so the low bits, which start the 4 KiB carry, drive one stage each.
+* The 4 KiB check is a carry rather than an add and compare. A legal burst of size ``s``
+  crosses when ``ARADDR[s+3:s] + ARLEN[3:0]`` carries out of 4 bits and
+  ``ARADDR[11:s+4]`` is all ones, because only the last 16 beats of a page can cross.
+  The carry is written from generate and propagate terms, so it is two gates deep.
+* The registers that take the error flag and ARLEN of an accepted burst read copies
+  gated by ARVALID. They load only with ARVALID high, so this changes nothing, and it
+  keeps their fanout off the input ports and the error term.
+
+AWREADY and WREADY depend on no AXI input. In the ASAP7 floorplan timing of
+``ldr_top`` (slow corner, ideal clocks) the path from ARLEN to ARREADY meets timing with
+only a few picoseconds of slack, so any logic added to it must be checked there.
+
 Error bursts
 ~~~~~~~~~~~~
 
@@ -189,6 +215,12 @@ request to be low in the flush cycle, and ``a_flush_clean`` requires, in the nex
 cycle, no credits in use, an empty R buffer, burst list, ring count and RMW queue, no
 open burst, the write pointers at zero, no write burst half received and BVALID low.
 
+The checker also keeps the plain form of the AR gate, with the credit need compared
+against the free credits and the 4 KiB rule as an add and compare. ``a_arready``
+requires ARREADY to equal it in every cycle, in reset too, for whatever payload is on
+the AR channel. ``a_burst_rule`` requires the package rule to equal the plain form for the
+AR and the AW payload.
+
 The testbench (``dv/axi/ldr_axi_tb.sv``) models the schedule of a 512-cycle frame with
 marker, command-phase, scrub and random rebuild slots, 0 to 2 slack cycles per frame and,
 in some tests, random stall cycles. It answers every share read 29 active cycles later
@@ -232,13 +264,22 @@ cover the data and the parity channels.
        or B response of an old request appears, that no word of the half-received burst
        is pushed, and that the RMW in flight is written
      - passes
+   * - ``axi_credit``
+     - with RREADY low, 47 credits taken and a single beat taking the last one, an error
+       burst refused until a beat leaves, and a 16-beat burst refused while 8 credits are
+       free
+     - passes
+   * - ``axi_rule``
+     - every combination of ``ARADDR[11:0]``, ARLEN, ARSIZE and ARBURST (2^25) through the
+       package burst rule, against the testbench model
+     - passes
    * - ``axi_random`` (seeds 1 to 4)
      - random reads and writes of every size with random strobes on 48 words, error bursts,
        R, B and write-queue backpressure, stall cycles
      - passes
    * - ``formal-axi``
      - bounded proof, depth 35 from reset (abc bmc3), of ``a_latency``, ``a_credit``,
-       ``a_rlast``, ``a_slot`` and ``a_result_match``
+       ``a_rlast``, ``a_slot``, ``a_result_match``, ``a_arready`` and ``a_burst_rule``
      - passes
    * - ``prove`` task of the same file
      - the same properties unbounded (abc pdr)
@@ -250,7 +291,7 @@ the active cycles, ``tbase.started``, RREADY and the decode status. It answers e
 read with a result exactly 29 active cycles later. The request kind of a slot equals the AR
 kind of the slot before it, as in the schedule. The RMW request queue, as seen by the read
 front end, is a cut point with free values, which covers any write traffic. The
-write-side properties are left to simulation in this task, and RDATA is left out of the
+write-side properties are left to simulation, and RDATA is left out of the
 stability check, so the data arrays fall outside the cone of influence.
 
 The bound is 35 steps from reset. It checks the no-early-beat half of the latency
@@ -258,7 +299,9 @@ property for every burst accepted within the bound, and the on-time half only fo
 bursts accepted in the first three slots after reset. The run takes about one minute.
 Each further step costs several times the previous one, so we did not go deeper. The
 proof does fail, as it should, when RVALID is delayed by one slot or when RMW reads are
-given priority over an open burst. The unbounded ``prove`` task (abc pdr) ran for about
+given priority over an open burst. ARADDR[11:0], ARLEN, ARSIZE and ARBURST are free in
+every step, so ``a_arready`` covers every payload in every state reached within the
+bound, and it fails when a credit bit is computed one credit short. The unbounded ``prove`` task (abc pdr) ran for about
 six minutes without converging and was stopped. Constant latency over long runs
 therefore rests on the simulation measurement of every first beat and on the
 ``a_latency`` assertion, which is active in every test.
@@ -273,7 +316,7 @@ Limitations
 * WLAST ends a write burst. A W channel whose WLAST disagrees with AWLEN is not
   detected.
 * A merged word with no strobe bit set is dropped, so it costs no slot and no write.
-* ARREADY depends on the AR payload, because the credits needed follow ARLEN and the
-  error rule.
+* ARREADY depends combinationally on ``ARADDR[11:0]``, ``ARLEN``, ``ARSIZE`` and
+  ``ARBURST``. This path takes most of the 417 ps that the block budget leaves to it.
 * Eight RMWs can be in flight, so a stream of partial writes reaches about eight words
   per 31 slots. Full-word writes are limited only by the write queue.

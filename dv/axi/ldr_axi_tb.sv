@@ -917,6 +917,81 @@ module ldr_axi_tb;
     wait_idle(4000);
   endtask
 
+  // Every AR and AW payload that matters to the burst rule, against the model.
+  task automatic test_rule();
+    logic [AxiAddrW-1:0] page;
+    bit rule;
+    bit model;
+    int mismatches = 0;
+    int checked = 0;
+    page = AxiAddrW'($urandom) & ~AxiAddrW'(12'hFFF);
+    for (int offset = 0; offset < 4096; offset++) begin
+      for (int len = 0; len < 256; len++) begin
+        for (int size = 0; size < 8; size++) begin
+          for (int burst = 0; burst < 4; burst++) begin
+            rule  = ldr_axi_pkg::burst_error(12'(offset), 8'(len), 3'(size), 2'(burst));
+            model = model_error(page | AxiAddrW'(offset), len, size, burst);
+            if (rule != model) begin
+              if (mismatches < 4) begin
+                $display("%s: rule differs at offset %h len %0d size %0d burst %0d", test_name,
+                         offset, len, size, burst);
+              end
+              mismatches++;
+            end
+            checked++;
+          end
+        end
+      end
+    end
+    if (mismatches != 0) $fatal(1, "%s: %0d payloads break the burst rule", test_name, mismatches);
+    $display("%s: %0d payloads match the model", test_name, checked);
+  endtask
+
+  task automatic wait_accepted(int limit);
+    int n = 0;
+    while (op_q.size() != 0 || ar_drive.size() != 0) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) $fatal(1, "%s: AR not taken in %0d cycles", test_name, limit);
+    end
+  endtask
+
+  task automatic expect_refused(int cycles);
+    while (op_q.size() != 0) @(posedge clk);
+    repeat (cycles) @(posedge clk);
+    if (ar_drive.size() == 0) $fatal(1, "%s: AR taken without the credits it needs", test_name);
+  endtask
+
+  // Bursts that need exactly the free credits, with R held back.
+  task automatic test_credit();
+    // 47 credits, then a single beat takes the last one
+    p_rready = 0;
+    rd(22'h2000, 15, 3, 1, 1);
+    rd(22'h2080, 15, 3, 1, 2);
+    rd(22'h2100, 14, 3, 1, 3);
+    rd(22'h2180, 0, 3, 1, 4);
+    wait_accepted(2000);
+
+    // an error burst needs one credit, so it waits for the first beat to leave
+    rd(22'h0FF8, 3, 3, 1, 5);
+    expect_refused(300);
+    p_rready = 100;
+    wait_idle(4000);
+
+    // 40 credits in use, so a 16-beat burst waits until 16 are free
+    p_rready = 0;
+    rd(22'h2000, 15, 3, 1, 6);
+    rd(22'h2080, 15, 3, 1, 7);
+    rd(22'h2100, 7, 3, 1, 8);
+    wait_accepted(2000);
+    rd(22'h2200, 15, 3, 1, 9);
+    expect_refused(300);
+    p_rready = 100;
+    wait_idle(4000);
+    rd(22'h2200, 0, 3, 1, 10);
+    wait_idle(2000);
+  endtask
+
   task automatic test_long();
     int lens[5] = '{63, 255, 3, 3, 15};
     int bursts[5] = '{1, 1, 2, 0, 1};
@@ -1064,6 +1139,8 @@ module ldr_axi_tb;
         test_order();
       end
       "axi_long": test_long();
+      "axi_rule": test_rule();
+      "axi_credit": test_credit();
       "axi_uncorr": begin
         p_rready = 70;
         test_uncorr();
@@ -1087,10 +1164,14 @@ module ldr_axi_tb;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
-    if (n_reads == 0 || n_exact == 0) $fatal(1, "%s: no read was measured", test_name);
-    $display(
-        "%s: channel %0d, %0d reads (%0d at %0d slots, %0d held by RREADY), %0d beats, %0d writes, %0d pushes, %0d cycles",
-        test_name, chan, n_reads, n_exact, ReadLatency, n_late, n_beats, n_writes, n_pushes, cycle);
+    // The rule sweep drives no traffic.
+    if (test_name != "axi_rule") begin
+      if (n_reads == 0 || n_exact == 0) $fatal(1, "%s: no read was measured", test_name);
+      $display(
+          "%s: channel %0d, %0d reads (%0d at %0d slots, %0d held by RREADY), %0d beats, %0d writes, %0d pushes, %0d cycles",
+          test_name, chan, n_reads, n_exact, ReadLatency, n_late, n_beats, n_writes, n_pushes,
+          cycle);
+    end
     $display("PASS %s", test_name);
     $finish;
   end

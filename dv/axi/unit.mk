@@ -3,7 +3,7 @@ AXI_BUILD := $(BUILD)/axi
 AXI_IFS := $(filter-out -f rtl/ldr_units.f rtl/ldr_top.sv,$(shell cat rtl/ldr.f))
 AXI_RTL := $(AXI_IFS) -f rtl/ldr_codec.f -f rtl/ldr_axi.f rtl/chk/ldr_axi_chk.sv
 AXI_TB := dv/axi/ldr_axi_wrap.sv dv/axi/ldr_axi_tb.sv
-AXI_TESTS := axi_order axi_long axi_uncorr axi_reset axi_flush
+AXI_TESTS := axi_order axi_long axi_uncorr axi_reset axi_flush axi_credit axi_rule
 AXI_RANDOM_SEEDS := 1 2 3 4
 AXI_RUN := +verilator+rand+reset+2 +table=dv/tests/cases/rs_enc_table.hex
 
@@ -15,7 +15,7 @@ LINT += lint-axi
 
 $(AXI_BUILD)/sim/Vldr_axi_tb: rtl/ldr_pkg.sv $(wildcard rtl/ldr_axi*.sv) rtl/chk/ldr_axi_chk.sv $(AXI_TB) rtl/ldr_enc.sv
 	@mkdir -p $(AXI_BUILD)/sim
-	$(VERILATOR) --binary --timing --assert -j 0 -O2 --x-assign unique --x-initial unique \
+	$(VERILATOR) --binary --timing --assert -j 3 -O2 --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --Mdir $(AXI_BUILD)/sim --top-module ldr_axi_tb \
 	  $(AXI_RTL) $(AXI_TB) > $(AXI_BUILD)/sim/build.log 2>&1 || (tail -40 $(AXI_BUILD)/sim/build.log; exit 1)
 

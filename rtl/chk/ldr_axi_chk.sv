@@ -11,6 +11,7 @@ module ldr_axi_chk
     input logic       active,
     input logic       started,
     input logic       flush,
+    input slot_kind_e ar_kind,
     input slot_kind_e req_kind,
 
     input logic [     IdW-1:0] awid,
@@ -54,6 +55,9 @@ module ldr_axi_chk
     input logic [CreditW-1:0] credit_used,
     input logic [CreditW-1:0] rbuf_count,
     input logic [BurstPtrW:0] burst_count,
+    input logic               error_busy,
+    input logic               rmw_valid,
+    input logic               rmw_multi,
 
     // WRITE FRONT END STATE
     input logic       [WordSlots-1:0] word_valid,
@@ -207,6 +211,48 @@ module ldr_axi_chk
     end
   end
 
+  // ARREADY REFERENCE
+  // The plain form of the AR gate, with the 4 KiB check as an add and compare. ARREADY must
+  // match it on every cycle and for every payload.
+  function automatic logic ref_burst_error(input logic [PageW-1:0] offset,
+                                           input logic [LenW-1:0] len, input logic [SizeW-1:0] size,
+                                           input logic [BurstW-1:0] burst);
+    logic [PageW:0] aligned;
+    logic [PageW:0] page_end;
+    if (burst != BurstIncr || len >= LenW'(MaxBurstBeats) || size > SizeW'(MaxSize)) begin
+      return 1'b1;
+    end
+    aligned  = (PageW + 1)'(offset >> size) << size;
+    page_end = aligned + (((PageW + 1)'(len[BeatW-1:0]) + 1'b1) << size);
+    return page_end > (PageW + 1)'(1 << PageW);
+  endfunction
+
+  logic               ref_error;
+  logic [CreditW-1:0] ref_credits;
+  logic               ref_issue_slot;
+  logic               ref_queue_clear;
+  logic               arready_ref;
+  logic               rule_ok;
+
+  assign ref_error = ref_burst_error(araddr[PageW-1:0], arlen, arsize, arburst);
+  assign ref_credits = ref_error ? CreditW'(1) : CreditW'(arlen[BeatW-1:0]) + 1'b1;
+  assign ref_issue_slot = active && !flush && (req_kind == SlotProc);
+  assign ref_queue_clear = (!cur_valid || (ref_issue_slot && (cur_left == '0))) &&
+      (!rmw_valid || (!rmw_multi && ref_issue_slot && !cur_valid));
+  assign arready_ref = rst_ni && active && started && !flush && (ar_kind == SlotProc) &&
+      ref_queue_clear && (burst_count < (BurstPtrW + 1)'(BurstSlots)) &&
+      ((CreditW'(RbufBeats) - credit_used) >= ref_credits) && !error_busy;
+
+  // The write front end registers the same rule at the AW handshake.
+  logic ar_rule;
+  logic aw_rule;
+  logic aw_ref_error;
+
+  assign ar_rule = burst_error(araddr[PageW-1:0], arlen, arsize, arburst);
+  assign aw_rule = burst_error(awaddr[PageW-1:0], awlen, awsize, awburst);
+  assign aw_ref_error = ref_burst_error(awaddr[PageW-1:0], awlen, awsize, awburst);
+  assign rule_ok = (ar_rule == ref_error) && (aw_rule == aw_ref_error);
+
   // PORT RULES
   // Ring kinds 1 and 3 are share reads and RMW reads, which expect a result of their own slot.
   logic result_due;
@@ -260,6 +306,10 @@ module ldr_axi_chk
   a_flush_quiet :
   assert property (@(posedge clk_i) !rst_ni || !active || !flush ||
       (!arready && !awready && !wready && !rvalid && !bvalid && !rd_valid && !wr_valid));
+  a_arready :
+  assert property (@(posedge clk_i) arready == arready_ref);
+  a_burst_rule :
+  assert property (@(posedge clk_i) rule_ok);
   a_reset_quiet :
   assert property (@(posedge clk_i) rst_ni ||
       (!arready && !awready && !wready && !rvalid && !bvalid && !rd_valid && !wr_valid));
@@ -314,6 +364,7 @@ bind ldr_axi ldr_axi_chk #(
     .active      (tbase.active),
     .started     (tbase.started),
     .flush       (flush_i),
+    .ar_kind     (sched.ar_kind),
     .req_kind    (sched.req_kind),
     .awid        (axi.awid),
     .awaddr      (axi.awaddr),
@@ -353,6 +404,9 @@ bind ldr_axi ldr_axi_chk #(
     .credit_used (u_rd.credit_used_q),
     .rbuf_count  (u_rd.rbuf_count_q),
     .burst_count (u_rd.burst_count_q),
+    .error_busy  (u_rd.error_busy_q),
+    .rmw_valid   (u_rd.rmw_valid_i),
+    .rmw_multi   (u_rd.rmw_multi_i),
     .word_valid  (u_wr.word_valid_q),
     .word_addr   (u_wr.word_addr_q),
     .rmw_count   (u_wr.rmw_count_q),
