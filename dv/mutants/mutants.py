@@ -53,6 +53,23 @@ OPERATORS = [
     (r"!(?=[A-Za-z_(])", ""),
 ]
 
+# A survivor whose waiver starts with "eqy" passes only if eqy proves its module, at its
+# default parameters, equal to the original.
+EQY_SOURCES = ["rtl/ldr_pkg.sv", "rtl/ldr_gf_pkg.sv", "rtl/ldr_enc.sv"]
+EQY_TEMPLATE = """[gold]
+read_slang {sources} {gold} --top {top}
+prep -top {top}
+
+[gate]
+read_slang {sources} {gate} --top {top}
+prep -top {top}
+
+[strategy sby]
+use sby
+depth 10
+engine smtbmc yices
+"""
+
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|en|full|empty|count|credit|lock)\w*")
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|localparam|typedef|"
                   r"logic|assert|assume|cover|\)|\(|begin|end|`|function|endfunction|default:)")
@@ -162,7 +179,27 @@ def run_one(row):
     if result.returncode and "Exiting due to" in text:
         # A build error is no kill.
         return row, "NOBUILD"
-    return row, "KILLED" if result.returncode else "SURVIVED"
+    if result.returncode:
+        return row, "KILLED"
+    if row["waiver"].startswith("eqy"):
+        return row, equivalence(row, work, path)
+    return row, "SURVIVED"
+
+
+def equivalence(row, work, mutated):
+    """Prove a surviving mutant's module equal to the original with eqy."""
+    folder = work / "eqy"
+    folder.mkdir()
+    sources = " ".join(str(ROOT / f) for f in EQY_SOURCES)
+    module = Path(row["file"]).stem
+    config = EQY_TEMPLATE.format(sources=sources, gold=ROOT / row["file"], gate=mutated,
+                                 top=module)
+    (folder / "mutant.eqy").write_text(config)
+    with (folder / "eqy.log").open("w") as handle:
+        result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=folder, stdout=handle,
+                                stderr=subprocess.STDOUT)
+    text = (folder / "eqy.log").read_text()
+    return "EQUIVALENT" if result.returncode == 0 and "DONE (PASS" in text else "SURVIVED"
 
 
 def run(ids):
@@ -171,7 +208,7 @@ def run(ids):
         results = list(pool.map(run_one, rows))
     failed = 0
     for row, verdict in results:
-        waived = row["waiver"] != "-"
+        waived = row["waiver"] != "-" and not row["waiver"].startswith("eqy")
         print(f"mutant {row['id']:>2} {row['unit']:<6} {row['file']}:{row['line']} {verdict}"
               + (f" (waived: {row['waiver']})" if waived and verdict == "SURVIVED" else ""))
         if verdict in ("STALE", "NOBUILD") or (verdict == "SURVIVED" and not waived):
