@@ -16,6 +16,10 @@ set_input_delay -min [expr 0.05 * $core_period] -clock core_clk $core_inputs
 set_output_delay -max [expr 0.4 * $core_period] -clock core_clk [all_outputs]
 set_output_delay -min [expr -0.05 * $core_period] -clock core_clk [all_outputs]
 
+# The channel number is a strap that is tied off on the chip and never changes after
+# power-up, so no path from it is timed. Its port delays above stay for completeness.
+set_false_path -from [get_ports channel_id_i*]
+
 for {set l 0} {$l < 3} {incr l} {
   set rx_inputs [get_ports "rx_rst_ni\[$l\] rx_valid_i\[$l\] rx_data_i\[$l\]*"]
   set_input_delay -max [expr 0.4 * $rx_period] -clock rx_clk$l $rx_inputs
