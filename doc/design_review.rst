@@ -3,8 +3,8 @@ Design review
 
 The plan was reviewed against the requirements before design work started, and it was
 reviewed a second time after the first fixes. Every case below was worked through the
-plan step by step and held. The plan was then fixed as shown. Tests marked "not yet
-written" are planned and will be named here when they land.
+plan step by step and held. The plan was then fixed as shown. Cases 17 to 21 were
+found later, in the landed RTL and at integration, and were fixed the same way.
 
 .. list-table::
    :header-rows: 1
@@ -25,8 +25,9 @@ written" are planned and will be named here when they land.
        registers show the four agreed copies, and ``irq_o`` comes only from agreed
        events.
      - test-top ``top_fault_two_faced_share`` and ``top_fault_crc`` compare every AXI
-       response across channels; the APB and ``irq_o`` comparison is not yet written,
-       because the register file is not built
+       response across channels; ``top_regs_lockstep`` compares every register under a
+       two-faced health word, a lost relay and link CRC errors; every top-level test
+       compares ``irq_o`` and ``irq_agreed_o`` cycle for cycle
    * - 2
      - A byte store to a word starts an RMW. A full store to the same word that follows
        is queued at once, and the older RMW merge lands after it and overwrites it in
@@ -50,15 +51,14 @@ written" are planned and will be named here when they land.
      - At the restart edge every cluster-facing front end is flushed identically in all
        channels, and ``cluster_rst_o`` is released on a later edge after the pipelines
        drain.
-     - test-top: restart during a read burst and during a half-sent write burst, with an
-       access in the first cycle after release (not yet written, restart not built)
+     - test-axi ``axi_flush``; test-top ``top_restart_read`` and ``top_restart_write``
    * - 5
      - A read accepted near the end of a frame is promised a slot of the next frame,
        which a schedule setting committed at that frame edge turns into a command slot.
      - minor
      - Schedule settings take effect at the second frame edge after the write.
-     - test-xsched (rebuild rate written in the last slots of a frame); test-top with
-       reads in flight not yet written, because the register file is not built
+     - test-xsched (rebuild rate written in the last slots of a frame); test-top
+       ``top_regs_commit`` with the latency check of every read
    * - 6
      - The elastic buffer read relies on timing. A link reset, or a faulty sender timing
        its writes onto the reading edge, makes a fault-free channel sample a metastable
@@ -77,9 +77,8 @@ written" are planned and will be named here when they land.
      - The health word carries mask, mode and rebuild state. A channel leaving reset
        adopts what two others agree on before it votes, and a channel whose mask
        disagrees is accused.
-     - model membership; test-top: exclude one channel, reset and rejoin a second, then
-       read and rebuild, and rejoin_adopt_on_command_edge (not yet written, fault
-       policy not built)
+     - model membership; test-fault (late join and adoption); test-top
+       ``top_rejoin_excluded`` and ``top_rejoin_cycle``
    * - 8
      - Three channels slow and one fast by 100 ppm, with a stretch rule of ±1 and no
        dead band: the median the group follows drifts and the spread passes 3 cycles
@@ -122,17 +121,19 @@ written" are planned and will be named here when they land.
      - critical
      - An uncorrectable word is never written back. A rebuild target is included only
        if the agreed reports show no such word in the pass, otherwise it stays erased
-       and the address is reported. Scrub and rebuild are not built yet.
-     - model write_path; model membership; test-top:
-       scrub_uncorrectable_no_writeback (not yet written)
+       and the address is reported.
+     - model write_path; model membership; test-scrub; formal-scrub
+       (``a_scrub_writeback``); test-top ``top_uncorr_scrub`` and
+       ``top_uncorr_rebuild``
    * - 13
      - After a restart the rejoined channel's status registers, counters and report
        copies differ from those of the others, so the clusters read different values.
      - critical
      - At the restart edge all cluster-readable status, counters and agreed report
        copies are cleared in all four channels, and the cluster reset is held until a
-       whole report rotation has arrived. Not built yet.
-     - model membership; test-top: restart_status_identical (not yet written)
+       whole report rotation has arrived.
+     - model membership; test-fault; test-regs; test-top ``top_rejoin_cycle`` and
+       ``top_regs_reset``
    * - 14
      - After power-up the memory holds no valid codewords, so a partial write to a word
        never written lets one faulty channel split the others.
@@ -140,17 +141,14 @@ written" are planned and will be named here when they land.
      - Every core reset writes zero shares into every word before the cluster leaves
        reset (in ``ldr_share``).
      - test-share (every word reads zero after reset); test-top
-       ``top_fresh_byte_write`` (no faulty channel); the case with a faulty channel is
-       not yet written
+       ``top_fresh_byte_write`` (no faulty channel) and ``top_fresh_partial_faulty``
    * - 15
      - With one channel dead at power-up, each channel counts its start watchdog from
        its own reset, so the clusters are released on different frames.
      - critical
      - Every channel starts the count on the frame edge after the agreed health words
-       first show a majority locked, and clears it when they stop showing one. Not
-       built yet, the frame clock has an interim start rule.
-     - test-top: power-up with one silent channel, cluster release compared across
-       channels (not yet written)
+       first show a majority locked, and clears it when they stop showing one.
+     - test-fault; test-top ``top_start_dead``
    * - 16
      - An excluded faulty channel keeps interrupting every cluster, because agreed
        single-source interrupt requests are ORed over sources and exclusion changes
@@ -158,8 +156,40 @@ written" are planned and will be named here when they land.
      - major
      - From the exclusion edge, every channel ignores the excluded channel's interrupt
        requests and stream words, and each source and request gets an interrupt enable.
-       Not built yet.
-     - test-top: interrupt requests from an excluded channel (not yet written)
+     - test-scx; test-top ``top_irq_excluded``
+
+   * - 17
+     - A register that returns the channel number, or a local error counter, answers
+       differently in each channel, so the clusters branch apart.
+     - critical
+     - No register exposes ``channel_id_i`` or any local state. Counters and captures
+       are read only as the agreed report copies.
+     - test-regs; test-top ``top_regs_lockstep``
+   * - 18
+     - Memory is zero after reset, so long runs of regular payloads let a relocking
+       link lock on a wrong bit boundary and hold it.
+     - major
+     - Data payloads are scrambled with a key that depends on the slot, so no boundary
+       but the true one keeps passing the CRC.
+     - test-link ``payloads``
+   * - 19
+     - A corrupted marker makes the receiver forget its slot count, so the link's shares
+       are erased for the rest of the frame.
+     - major
+     - The receiver keeps counting slots through a single lost control flit.
+     - test-link ``control_loss``; test-top ``top_ctrl_crc``
+   * - 20
+     - A core reset of one to three cycles sends too few zero flits for the neighbours
+       to drop alignment, so they keep the reset channel's stale frame state.
+     - major
+     - The transmitter sends four more zero flits after every core reset.
+     - test-link ``short_reset``; test-top ``top_core_reset_short``
+   * - 21
+     - Scrub reads issued while the share array is zeroed after a core reset never
+       return, so their write-backs pair with the wrong results.
+     - major
+     - The scrubber issues no read before the cluster has started.
+     - ``a_result_age`` in every top-level test; test-top ``top_sync_clean``
 
 During a rebuild one channel is erased, so a further arbitrary fault is detected but
 cannot always be masked. This is outside the single-fault hypothesis, and the design

@@ -75,8 +75,12 @@ These checks run in every test.
      - ``cluster_rst_o`` is high from the first cycle of a core reset in operation,
        every AXI ready and valid is low from the second, ``tx_data_o`` is zero from
        the second
-   * - quiet ports
-     - the stream and interrupt outputs of units not built yet stay low
+   * - exchange outputs
+     - ``m_axis`` words (data, keep, last, source), ``irq_agreed_o`` and ``irq_o`` are
+       identical, cycle for cycle, in every compared channel
+   * - registers
+     - every APB access completes on the same cluster cycle with the same PRDATA and
+       PSLVERR in every compared channel, with PREADY three cycles after setup
 
 Frame edges are taken from the markers each channel launches on link 0. The edge
 spread of one frame number is the largest difference of their times over the
@@ -171,41 +175,110 @@ Tests
      - ``top_throughput`` at ``FrameCycles`` = 4096
      - at least 97% of active cycles
 
-Planned cases
--------------
+Exchange, fault and register tests
+----------------------------------
 
-These cases need units that are not built yet (command phase, fault policy,
-registers, scrub and rebuild control). They are not runnable and are listed so that
-the tests can be written as the units land.
+The APB model drives the same access into every compared channel on the same cluster
+cycle. The stream models offer words with random gaps per channel and stall
+``m_axis`` on a hash of the cluster cycle, so the stall pattern is identical
+everywhere. The model of the exchange predicts every agreed record from what each
+channel sent and from the flits the test corrupts. The fault and register model keeps
+the register map with its reset values, the per-channel counters and captures packed
+into report slices, the command and accusation rules and the scrub pointer.
 
 .. list-table::
    :header-rows: 1
 
-   * - case
-     - check
-   * - scrub or rebuild while a channel is excluded, with a word flagged uncorrectable
-     - the word is never turned into wrong data, a later read still answers SLVERR
-   * - restart after a reintegration
-     - every cluster-readable status counter and agreed report is identical in all
-       four channels
-   * - one channel dead at power-up, resets released frames apart
-     - all running clusters leave reset on the same frame edge
-   * - an excluded channel requests interrupts and sends stream words
-     - they are ignored from the exclusion frame edge on, in every channel
-   * - two-faced share corruption and single CRC errors with APB reads
-     - every APB read and ``irq_o`` identical across fault-free channels
-   * - restart during a read burst and a half-sent write burst
-     - an access in the first cycle after release, all four channels identical
-   * - scrub and rebuild rates rewritten near the end of a frame with reads in flight
-     - constant latency
-   * - exclusion of one channel and reset of a second, with rejoin
-     - reads and rebuild correct in all channels
-   * - partial write while one channel is excluded
-     - merged value in every channel
-   * - reintegration while the scrubber is mid-pass and the cores read the same lines
-     - reads correct, the rebuilt share matches the model's share
-   * - a sender whose slot timing is shifted to the release edge
-     - no entry is read before its written count is seen
+   * - test
+     - stimulus
+     - checks beyond the common ones
+   * - ``top_stream_all``
+     - stream words from every source, random ``s_axis`` gaps and ``m_axis`` stalls,
+       a phase with the output FIFO full
+     - order, source, keep and last against the model, nothing lost or duplicated,
+       the room rule and ``s_axis_tready_o``
+   * - ``top_scx_two_faced``
+     - one channel sends different stream words, interrupt requests and commands to
+       each neighbour, then corrupts its relays
+     - the fault-free channels agree, and on the true record of every fault-free
+       source
+   * - ``top_scx_crc``
+     - CRC errors on round-1 and round-2 flits, one link at a time, then one source
+       losing words on two links
+     - agreement and validity, lost words voted as the default record
+   * - ``top_irq_excluded``
+     - one channel raises all eight requests every frame, enables per source and
+       request are changed, then the channel is excluded by command
+     - ``irq_agreed_o`` and ``irq_o`` against the model, no interrupt from the
+       channel after the exclusion edge
+   * - ``top_start_dead``
+     - one channel dead, the other resets released two frames apart
+     - the three live clusters leave reset on one frame, the dead channel is
+       excluded in the agreed health words
+   * - ``top_burst_split_stream``
+     - ``top_burst_split`` with stream traffic running
+     - beat plan, latency 31
+   * - ``top_ctrl_crc``
+     - one CRC error on a marker, a slack flit and a beacon, under reads with a
+       corrupted share in a third channel
+     - no following share of that link is erased, so every read stays correct
+   * - ``top_core_reset_short``
+     - core resets of 1, 2 and 3 cycles of one channel in traffic, with port
+       accesses in the first cycle after each
+     - no transfer accepted in reset, the channel rejoins held, the others agree
+   * - ``top_skew_two_faced_4096``, ``top_skew_early_late_4096``
+     - the skew tests at ``FrameCycles`` = 4096
+     - spread of the fault-free channels at most 3 cycles
+   * - ``top_self_distrust``
+     - a channel's own shares corrupted in four words, then read
+     - every channel names it, the agreed reports show the symbol errors and
+       captures, exclusion by accusation follows
+   * - ``top_partial_excluded``
+     - partial writes and reads with one channel excluded by command
+     - merged values in every channel, the excluded channel's shares by backdoor
+   * - ``top_reint_scrub``
+     - reintegration of a channel with stale shares while the scrubber passes the
+       same region and the cores read and write those words
+     - inclusion at the end of the pass, every share matches the model
+   * - ``top_erasure_second``
+     - a second bad share with one channel excluded
+     - SLVERR with zero data on the same cycle everywhere, counted and captured
+   * - ``top_scrub_repair``
+     - seeded single-share errors in every channel
+     - repaired shares by backdoor after a pass, agreed counters and captures
+   * - ``top_uncorr_scrub``, ``top_uncorr_rebuild``
+     - a word with two bad shares under scrub and under a rebuild pass
+     - never written back, still SLVERR, reported; the target stays excluded, and
+       after a rewrite a second pass includes it
+   * - ``top_rejoin_cycle``
+     - core reset of one channel, late join, restart and rebuild
+     - the joiner is held and adopted, all four clusters then run in lockstep and
+       read identical status
+   * - ``top_restart_read``, ``top_restart_write``
+     - restart during a read burst and during a half-sent write burst
+     - an access in the first cluster cycle after release, all channels identical
+   * - ``top_rejoin_excluded``
+     - rejoin while another channel is excluded
+     - the joiner adopts the mask, reads correct everywhere
+   * - ``top_fresh_partial_faulty``
+     - a partial write to a never-written word with a faulty share
+     - the merged value in every channel
+   * - ``top_scrub_cover``
+     - scrub running from power-up
+     - every word read once per pass, cycles to cover scaled to full size
+   * - ``top_regs_lockstep``
+     - every register read after power-up, under a two-faced health word, a lost
+       relay and link CRC errors
+     - identical in all four channels, equal to the model
+   * - ``top_regs_commit``
+     - configuration writes near frame ends
+     - effect at the next edge, ``REBUILD_RATE`` at the second
+   * - ``top_regs_slverr``
+     - unmapped, misaligned, read-only, partial-strobe and unprivileged accesses
+     - PSLVERR with zero data, nothing changed
+   * - ``top_regs_reset``
+     - first access at the release, a core reset in mid-access, then a restart
+     - no transfer in reset, an access in the first cycle after each reset
 
 Running
 -------
