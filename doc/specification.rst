@@ -450,7 +450,8 @@ itself and of the fault state.
      - channels this channel accuses
    * - 12
      - ``locked``
-     - the frame clock runs (``tbase.running``) and the share array is initialized
+     - the frame clock runs (``tbase.running``), the share array is initialized, and
+       both held at the previous frame edge too
    * - 13
      - ``started``
      - the cluster was released at least once since the core reset
@@ -475,7 +476,9 @@ itself and of the fault state.
 
 Bits 6..4 and 31..28 are zero. The report slice (record word 7) of frame ``n`` is slice
 ``n mod 16`` of this channel's local counters and captures, so the whole report
-travels once every 16 frames. Counters are 16 bits and saturate.
+travels once every 16 frames. Counters are 16 bits and saturate. Link CRC errors,
+missing flits and lost exchange copies are counted only while the channel is adopted,
+so the start-up of the links accuses nobody.
 
 .. list-table::
    :header-rows: 1
@@ -630,7 +633,8 @@ accepted before the edge and returns their credits, drops a partly received writ
 burst, and lets RMWs past their exchange read finish. The APB access in progress is
 dropped. The input buffer, the output FIFO and the interrupt state are cleared. The
 configuration returns to its reset values, and every cluster-readable status register,
-counter, capture and agreed report copy is cleared. Exclusions and a running pass are
+counter, capture and agreed report copy is cleared, the command status included, so
+the restart command itself reports no completion. Exclusions and a running pass are
 kept. The cluster reset is released at
 edge ``R + RestartHoldFrames`` (18 frames), after the pipelines have drained and one
 full report rotation has been received, in the same frame in every channel.

@@ -109,6 +109,18 @@ module ldr_fault
   assign slot0 = tbase.frame_edge;
   assign locked = tbase.running & ~init_busy_i;
 
+  // A channel shows itself locked from its second locked frame on. Its links may still lose
+  // records in the first one, and a start decided on those would differ from its peers'.
+  logic settled_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !locked) begin
+      settled_q <= 1'b0;
+    end else if (edge_load) begin
+      settled_q <= 1'b1;
+    end
+  end
+
   // AGREED RECORDS OF THE FRAME
   // Cleared at every edge, so a frame without a delivery decides on default records.
   health_t   [NumChannels-1:0] rec_health_q;
@@ -420,7 +432,15 @@ module ldr_fault
       if (edge_load || !locked) begin
         cmd_done_q <= 1'b0;
       end
-      if (regcfg.cmd_write) begin
+      // A restart clears the command status in every channel, the held joiner included,
+      // which never saw the write, so the restart itself reports nothing.
+      if (edge_load && pol_next_q.ev_restart) begin
+        cmd_q <= '0;
+        cmd_busy_q <= 1'b0;
+        cmd_age_q <= '0;
+        cmd_seq_q <= '0;
+        cmd_failed_q <= 1'b0;
+      end else if (regcfg.cmd_write) begin
         cmd_q <= regcfg.cmd_word;
         cmd_busy_q <= 1'b1;
         cmd_age_q <= '0;
@@ -438,6 +458,14 @@ module ldr_fault
   // LOCAL CAPTURE
   logic [NumChannels-1:0] count_accuse;
   logic                   res_expected;  // a share read was requested ReqToRes slots ago
+
+  // Link errors count only once the channel holds the agreed state, so the start-up of the
+  // links, while peers are still unlocked, accuses nobody.
+  logic [NumLinks-1:0] link_errors;
+  logic [NumLinks-1:0] link_missing;
+
+  assign link_errors  = {link_stat2.crc_error, link_stat1.crc_error, link_stat0.crc_error};
+  assign link_missing = {link_stat2.missing, link_stat1.missing, link_stat0.missing};
 
   ldr_fault_cap #(
       .WordsLog2(WordsLog2)
@@ -459,9 +487,9 @@ module ldr_fault
       .res_status_i      (res.status),
       .res_bad_chan_i    (res.bad_chan),
       .res_syndrome_i    (res.syndrome),
-      .crc_error_i       ({link_stat2.crc_error, link_stat1.crc_error, link_stat0.crc_error}),
-      .missing_i         ({link_stat2.missing, link_stat1.missing, link_stat0.missing}),
-      .lost_i            (agree.lost),
+      .crc_error_i       (link_errors & {NumLinks{pol_q.adopted}}),
+      .missing_i         (link_missing & {NumLinks{pol_q.adopted}}),
+      .lost_i            (agree.lost & {NumLinks{pol_q.adopted}}),
       .accuse_threshold_i(regcfg.accuse_threshold),
       .accuse_window_i   (regcfg.accuse_window),
       .scrub_en_i        (regcfg.scrub_en),
@@ -479,7 +507,7 @@ module ldr_fault
     own.health.exclude = pol_q.exclude;
     own.health.erasure = |pol_q.exclude;
     own.health.accuse = count_accuse | mask_accuse_q;
-    own.health.locked = locked;
+    own.health.locked = settled_q;
     own.health.started = pol_q.started;
     own.health.adopted = pol_q.adopted;
     own.health.rebuild_active = pol_q.rb_active;

@@ -332,7 +332,7 @@ module ldr_regs
     end
   end
 
-  assign irq_o = irq_q;
+  assign irq_o = irq_q & rst_ni & fstat.cluster_run;
 
   // AGREED HEALTH AND REPORT COPIES
   logic [ NumChannels-1:0][    ApbDataW-1:0]               health_q;

@@ -278,7 +278,8 @@ module ldr_scx
 
   assign agree.valid = deliver_q & tbase.active;
   assign agree.rec = agreed_q;
-  assign irq_agreed_o = irq_q & {IrqW{fstat.cluster_run}};
+  // The reset input gates the outputs from the first reset cycle, before the registers clear.
+  assign irq_agreed_o = irq_q & {IrqW{rst_ni & fstat.cluster_run}};
   assign sstat.irq_agreed = irq_agreed_o;
   assign sstat.deliver = agree.valid;
 

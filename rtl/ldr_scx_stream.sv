@@ -59,7 +59,7 @@ module ldr_scx_stream
   logic                         accept;
   logic                         take;
 
-  assign s_axis.tready = active_i & cluster_run_i & (buf_count_q < BufCountW'(BufWords));
+  assign s_axis.tready = rst_ni & active_i & cluster_run_i & (buf_count_q < BufCountW'(BufWords));
   assign accept = s_axis.tvalid & s_axis.tready;
   assign in_word = '{data: s_axis.tdata, keep: s_axis.tkeep, last: s_axis.tlast};
   assign take = take_i & cluster_run_i & room & ~restart_i;
@@ -145,7 +145,7 @@ module ldr_scx_stream
   logic        [     PtrW-1:0] wr_ptr_q;
   logic                        pop;
 
-  assign m_axis.tvalid = active_i & cluster_run_i & (level_q != '0);
+  assign m_axis.tvalid = rst_ni & active_i & cluster_run_i & (level_q != '0);
   assign m_axis.tdata = fifo_q[rd_ptr_q].word.data;
   assign m_axis.tkeep = fifo_q[rd_ptr_q].word.keep;
   assign m_axis.tlast = fifo_q[rd_ptr_q].word.last;

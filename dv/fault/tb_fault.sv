@@ -394,7 +394,11 @@ module tb_fault;
           default:  ok = 0;
         endcase
         if (w.op == CmdRestart || w.op == CmdClear) clear_local(i);
-        if (s.cmd_busy && w == s.cmd) begin
+        if (w.op == CmdRestart) begin
+          n.cmd_busy = 0;
+          n.cmd_seq = 0;
+          n.cmd_failed = 0;
+        end else if (s.cmd_busy && w == s.cmd) begin
           n.cmd_busy = 0;
           n.cmd_seq = s.cmd.seq;
           n.cmd_failed = !ok;

@@ -428,7 +428,8 @@ module tb_regs
         fail($sformatf("cmd_write %0d", cmd_write));
       if (active && cmd_write && cmd_word != cmd_value) fail("cmd_word");
       if (active && cmd_write) cmd_pulses++;
-      if (irq != irq_due) fail($sformatf("irq_o %0d, expected %0d", irq, irq_due));
+      if (irq != (irq_due && cluster_run))
+        fail($sformatf("irq_o %0d, expected %0d", irq, irq_due && cluster_run));
       if (irq) irq_high_cycles++;
 
       if (active) begin

@@ -58,6 +58,7 @@ module ldr_regs_chk
   logic                  prev_write_q;  // handshake of a write without PSLVERR
   logic                  prev_restart_q;
   logic                  prev_stopped_q;  // active cycle with the cluster in reset
+  logic                  prev_run_q;
   logic                  prev_last_slot_q;
   logic [   ConfigW-1:0] prev_shadow_q;
   logic [   ConfigW-1:0] prev_committed_q;
@@ -73,6 +74,7 @@ module ldr_regs_chk
     prev_write_q <= active_i & pready_i & pwrite_i & ~pslverr_i;
     prev_restart_q <= active_i & restart_i;
     prev_stopped_q <= active_i & ~cluster_run_i;
+    prev_run_q <= cluster_run_i;
     prev_last_slot_q <= active_i && slot_i == SlotW'(LastSlot);
     prev_shadow_q <= shadow_i;
     prev_committed_q <= committed_i;
@@ -103,7 +105,7 @@ module ldr_regs_chk
   assign cleared = |(prev_status_q & ~irq_status_i);
   assign committed_changed = committed_i != prev_committed_q;
   assign moved = changed || committed_changed || irq_status_i != prev_status_q ||
-      prdata_i != prev_prdata_q || irq_i != prev_irq_q;
+      prdata_i != prev_prdata_q || (irq_i != prev_irq_q && cluster_run_i == prev_run_q);
 
   assign ready_ok = !pready_i || (cluster_run_i && active_i && access);
   assign wait_ok = pready_i == (live && access && wait_q == 2'(WaitStates));
