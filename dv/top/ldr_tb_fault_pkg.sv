@@ -387,6 +387,13 @@ package ldr_tb_fault_pkg;
       return 1'b0;
     endfunction
 
+    // Writes with a partial strobe or without privilege are refused wherever they go.
+    function automatic bit write_ext(input logic [ApbAddrW-1:0] addr, input logic [31:0] data,
+                                     input logic [3:0] strb, input logic [2:0] prot);
+      if (strb != 4'hf || !prot[0]) return 1'b1;
+      return write(addr, data);
+    endfunction
+
     function automatic bit read_known(input logic [ApbAddrW-1:0] addr, output logic [31:0] value);
       reg_desc_t desc;
       value = '0;

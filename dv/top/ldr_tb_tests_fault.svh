@@ -20,55 +20,72 @@ typedef enum int {
 fault_op_e fault_op;
 logic [ApbAddrW-1:0] fault_op_addr;
 logic [31:0] fault_op_data;
+logic [3:0] fault_op_strb;
+logic [2:0] fault_op_prot;
 bit fault_op_slverr;
 bit fault_op_busy = 1'b0;
 
 initial begin
   forever begin
     wait (fault_op_busy);
-    case (fault_op)
-      FaultOpRead: apb_read(fault_op_addr, fault_op_data, fault_op_slverr);
-      FaultOpWrite: apb_write(fault_op_addr, fault_op_data, fault_op_slverr);
-      default: fault_drain();
-    endcase
+    if (fault_op == FaultOpDrain) begin
+      run_until_done();
+    end else begin
+      apb_access_ext(fault_op == FaultOpWrite, fault_op_addr, fault_op_data, fault_op_strb, fault_op_prot,
+                     fault_op_data, fault_op_slverr);
+    end
     fault_op_busy = 1'b0;
   end
 end
 
 task automatic fault_service(input fault_op_e op, input logic [ApbAddrW-1:0] addr, inout logic [31:0] data,
-                             output bit slverr);
+                             input logic [3:0] strb, input logic [2:0] prot, output bit slverr);
   wait (!fault_op_busy);
   fault_op = op;
   fault_op_addr = addr;
   fault_op_data = data;
+  fault_op_strb = strb;
+  fault_op_prot = prot;
   fault_op_busy = 1'b1;
   wait (!fault_op_busy);
   data = fault_op_data;
   slverr = fault_op_slverr;
 endtask
 
-task automatic fault_apb_read(input logic [ApbAddrW-1:0] addr, output logic [31:0] data, output bit slverr);
+task automatic fault_apb_read_ext(input logic [ApbAddrW-1:0] addr, input logic [3:0] strb, input logic [2:0] prot,
+                                  output logic [31:0] data, output bit slverr);
   data = '0;
-  fault_service(FaultOpRead, addr, data, slverr);
+  fault_service(FaultOpRead, addr, data, strb, prot, slverr);
+endtask
+
+task automatic fault_apb_read(input logic [ApbAddrW-1:0] addr, output logic [31:0] data, output bit slverr);
+  fault_apb_read_ext(addr, 4'h0, 3'b001, data, slverr);
 endtask
 
 task automatic fault_drain();
   logic [31:0] data;
   bit slverr;
-  fault_service(FaultOpDrain, '0, data, slverr);
+  fault_service(FaultOpDrain, '0, data, 4'h0, 3'b001, slverr);
 endtask
 
 // REGISTER ACCESS
-task automatic fault_reg_write(input logic [ApbAddrW-1:0] addr, input logic [31:0] data);
+task automatic fault_reg_write_ext(input logic [ApbAddrW-1:0] addr, input logic [31:0] data,
+                                   input logic [3:0] strb, input logic [2:0] prot);
   bit slverr;
   bit expected;
   logic [31:0] value;
-  expected = fault_regs.write(addr, data);
+  expected = fault_regs.write_ext(addr, data, strb, prot);
   value = data;
-  fault_service(FaultOpWrite, addr, value, slverr);
+  fault_service(FaultOpWrite, addr, value, strb, prot, slverr);
+  if (!expected && addr == RegScrub) fault_note_scrub(fault_now() + 1, data);
   if (slverr != expected) begin
-    fail($sformatf("APB write %08h to %03h answered PSLVERR %0b, expected %0b", data, addr, slverr, expected));
+    fail($sformatf("APB write %08h to %03h with PSTRB %h PPROT %03b answered PSLVERR %0b, expected %0b", data, addr,
+                   strb, prot, slverr, expected));
   end
+endtask
+
+task automatic fault_reg_write(input logic [ApbAddrW-1:0] addr, input logic [31:0] data);
+  fault_reg_write_ext(addr, data, 4'hf, 3'b001);
 endtask
 
 task automatic fault_reg_read(input logic [ApbAddrW-1:0] addr, output logic [31:0] data);
@@ -163,6 +180,53 @@ function automatic void fault_clear_counts();
   for (int c = 0; c < NumChannels; c++) fault_counts[c].clear();
 endfunction
 
+// SCRUB PASSES
+// Committed SCRUB values by first frame, and the last frame whose edge cleared the counters.
+int fault_scrub_from[$] = '{0};
+logic [31:0] fault_scrub_value[$] = '{32'h1};
+int fault_cleared_frame = 0;
+
+function automatic void fault_note_scrub(input int from_frame, input logic [31:0] value);
+  fault_scrub_from.push_back(from_frame);
+  fault_scrub_value.push_back(value & 32'h0000_0031);
+endfunction
+
+// Passes counted at the edges that end the frames after the clear and before the given one.
+function automatic longint fault_scrub_passes(input int before_frame);
+  longint passes;
+  int last_group;
+  passes = 0;
+  last_group = (1 << (WordsLog2 - 6)) - 1;
+  for (int m = fault_cleared_frame + 1; m < before_frame; m++) begin
+    logic [31:0] setting;
+    int period;
+    setting = 32'h1;
+    foreach (fault_scrub_from[i]) if (fault_scrub_from[i] <= m) setting = fault_scrub_value[i];
+    period = int'(setting[5:4]);
+    if (setting[0] && m % (1 << period) == 0 && ((m >> period) & last_group) == last_group) passes++;
+  end
+  return passes;
+endfunction
+
+// Frame whose delivery loaded the report copies of the given slice that a read now sees.
+// A read is kept out of the slice's own frame, where the copy changes at the delivery slot.
+task automatic fault_report_frame(input int slice, output int frame);
+  frame = fault_now();
+  if (frame % int'(ReportSlices) == slice) begin
+    fault_wait_edges(1);
+    frame = fault_now();
+  end
+  frame -= (frame - slice + int'(ReportSlices)) % int'(ReportSlices);
+endtask
+
+// The restart clears the counters at its edge and returns SCRUB to its reset value.
+// Called a few cycles after the cluster reset rises, in the first frame of the hold.
+function automatic void fault_note_restart();
+  fault_cleared_frame = fault_now() - 1;
+  fault_note_scrub(fault_now(), 32'h1);
+  fault_clear_counts();
+endfunction
+
 // Image of a word as written, for the words a test corrupts or checks.
 function automatic logic [DataW-1:0] fault_newest(input longint word);
   return models[fault_reference()].newest(word);
@@ -176,7 +240,12 @@ endfunction
 function automatic void fault_note_decode(input longint word, input requester_e requester,
                                           input bit [NumChannels-1:0] readers);
   word_result_t result;
+  if (!fault_image.shares.exists(word)) fault_track(word);
   result = fault_image.decode(word, fault_exclude);
+  if (result.uncorrectable || result.corrected) begin
+    $display("model: word %0h by %s, %s, codeword %0d, syndrome %04h", word % FaultWords, requester.name(),
+             result.uncorrectable ? "uncorrectable" : "corrected", result.capture_cw, result.capture_syndrome);
+  end
   for (int c = 0; c < NumChannels; c++) begin
     if (readers[c]) fault_counts[c].note_decode(word % FaultWords, requester, result);
   end
@@ -232,6 +301,7 @@ task automatic fault_command(input cmd_op_e op, input int target, output bit fai
     fault_reg_read(RegCmdStatus, status);
     if (!status[0] && status[15:8] == fault_seq) begin
       failed = status[1];
+      if (op == CmdClear && !failed) fault_cleared_frame = fault_now() - 1;
       return;
     end
   end
@@ -245,7 +315,11 @@ task automatic fault_command_ok(input cmd_op_e op, input int target);
   if (failed) fail($sformatf("command %s of ch%0d reported failed", op.name(), target));
 endtask
 
+// The HEALTH copies follow an edge at the delivery slot of the next frame, so the check
+// starts past that slot.
 task automatic fault_expect_state(input bit [NumChannels-1:0] exclude, input string what);
+  fault_wait_edges(1);
+  cycles(int'(CmdDeliverySlot) + 8);
   fault_reg_expect(RegFaultStatus, 32'h0000_007f, {25'd0, 1'b1, 1'b1, exclude != '0, exclude}, what);
   for (int c = 0; c < NumChannels; c++) begin
     if (!lockstep_set[c] && !exclude[c]) continue;
@@ -262,6 +336,11 @@ task automatic fault_check_reports(input bit [NumChannels-1:0] sources, input st
   for (int c = 0; c < NumChannels; c++) begin
     if (!sources[c]) continue;
     for (int k = 0; k < int'(ReportSlices); k++) begin
+      if (k == int'(ReportSlices) - 1) begin
+        int frame;
+        fault_report_frame(k, frame);
+        fault_counts[c].scrub_passes = fault_scrub_passes(frame);
+      end
       fault_reg_expect(RegReport + RegStride * (int'(ReportSlices) * c + k), '1, fault_counts[c].report_slice(k),
                        $sformatf("%s, report slice %0d of ch%0d", what, k, c));
     end
@@ -314,6 +393,12 @@ task automatic fault_scrub_region(input int lead, output int frame, output longi
   fault_frame(now);
   frame = (now + lead + 3) & ~3;
   base = scrub_word(frame, 0, 0, 0, WordsLog2);
+
+  // keep a group before and four groups from the base inside the array
+  while (base < 64 || base + 256 > FaultWords) begin
+    frame += 4;
+    base = scrub_word(frame, 0, 0, 0, WordsLog2);
+  end
 endtask
 
 // FAULT LIFE CYCLE
@@ -650,6 +735,8 @@ task automatic fault_wait_restart(input int frames);
     end
   end while (!all);
   hit("restart");
+  cycles(8);
+  fault_note_restart();
   guard = 0;
   do begin
     cycles(1);
@@ -719,7 +806,9 @@ task automatic fault_first_access(input logic [ApbAddrW-1:0] addr, output logic 
     end
   end
   if (answer[reference].slverr || answer[reference].dropped) fail($sformatf("first access to %03h refused", addr));
-  if (answer[reference].cc > release_cc + 4) begin
+  // The BFM registers PSEL after a cluster cycle ends, so its earliest setup phase is the
+  // second cluster cycle and the access completes three cycles later.
+  if (answer[reference].cc > release_cc + 5) begin
     fail($sformatf("first access after release completed at cc %0d, release near cc %0d", answer[reference].cc,
                    release_cc));
   end
@@ -746,7 +835,14 @@ task automatic fault_expect_after_restart(input string what, input bit reports);
   end
   if (!reports) return;
   for (int k = 0; k < int'(NumChannels * ReportSlices); k++) begin
-    fault_reg_expect(RegReport + RegStride * k, '1, '0, $sformatf("%s, report word %0d cleared", what, k));
+    logic [31:0] expected;
+    expected = '0;
+    if (k % int'(ReportSlices) == int'(ReportSlices) - 1) begin
+      int frame;
+      fault_report_frame(k % int'(ReportSlices), frame);
+      expected[31:16] = saturate(fault_scrub_passes(frame));
+    end
+    fault_reg_expect(RegReport + RegStride * k, '1, expected, $sformatf("%s, report word %0d cleared", what, k));
   end
 endtask
 
@@ -833,6 +929,8 @@ task automatic test_restart_traffic(input bit writes);
     int guard;
     guard = 0;
     while (cluster_rst[fault_reference()] !== 1'b1 && guard++ < 8 * FrameCycles) cycles(1);
+    cycles(8);
+    fault_note_restart();
     fault_first_access(RegFaultStatus, status);
     if ((status & 32'h60) != 32'h60) fail($sformatf("fault status %08h in the first cycle after release", status));
   end
@@ -862,8 +960,30 @@ task automatic test_rejoin_excluded();
   fault_reg_expect(RegHealth + RegStride * victim, 32'h0008_708f, {12'd0, 1'b1, 4'd0, 3'b101, 4'd0, 1'b1, 3'd0,
                    fault_exclude}, "late joiner with a channel excluded");
   fault_expect_state(fault_exclude, "running channels after the late join");
-  fault_traffic(150, 0, 64, 1'b1);
+
+  // words untouched since the reset read correctly
+  fault_traffic(150, 0, 64, 1'b0);
   fault_drain();
+
+  // A word written while the joiner is held has its stale zero share beside the erased
+  // one, which the decoders must flag rather than mask.
+  for (int i = 0; i < 8; i++) begin
+    void'(push_write(issue_base() + 2 * i, 4'(i), word_addr(1024 + i), 1, BurstIncr, "written beside a held joiner"));
+  end
+  fault_drain();
+  for (int i = 0; i < 8; i++) begin
+    longint word;
+    longint words[$];
+    word = 1024 + i;
+    fault_track(word);
+    fault_image.shares[word][victim] = '0;
+    if (fault_image.decode(word, fault_exclude).uncorrectable) begin
+      fault_read_flagged(word, "double fault beside a held joiner");
+    end else begin
+      words = '{word};
+      fault_read_words(words, "written beside a held joiner");
+    end
+  end
 endtask
 
 task automatic test_fresh_partial_faulty();
@@ -893,32 +1013,49 @@ endtask
 
 // Cover time of the default scrub, from seeded errors in every word.
 task automatic test_scrub_cover();
+  longint group_words;
+  longint groups;
+  longint pending[$];
   longint first_frame;
   longint last_frame;
-  bit repaired[longint];
   longint full;
-  fault_allow_frames(int'(FaultWords / (ScrubBlocks * ScrubBlockSlots)) * 2 + 40);
+  int frame_count;
+  group_words = ScrubBlocks * ScrubBlockSlots;
+  groups = FaultWords / group_words;
+  fault_allow_frames(int'(groups) * 3 + 60);
+
+  // Seed with the scrubber off, so that it starts on a frame edge. Accusation is off too,
+  // because every channel is named for a quarter of the words and would be excluded.
+  fault_reg_write(RegAccuse, 32'h0004_0000);
+  fault_reg_write(RegScrub, 32'h0);
+  fault_wait_edges(3);
   for (longint w = 0; w < FaultWords; w++) begin
     fault_image.set_word(w, '0);
     fault_corrupt(int'(w % NumChannels), w, 32'h0000_0100);
   end
+  fault_reg_write(RegScrub, 32'h1);
+
+  // A frame scrubs one aligned group of 64 words, so the first word of every group is
+  // sampled once a frame and the whole array is checked at the end.
+  for (longint g = 0; g < groups; g++) pending.push_back(g * group_words);
   first_frame = -1;
   last_frame = -1;
-  for (int frame_count = 0; repaired.size() < FaultWords; frame_count++) begin
+  frame_count = 0;
+  while (pending.size() != 0) begin
     fault_wait_edges(1);
-    for (longint w = 0; w < FaultWords; w++) begin
+    for (int i = pending.size() - 1; i >= 0; i--) begin
       logic [ShareW-1:0] share;
-      if (repaired.exists(w)) continue;
-      share_peek(int'(w % NumChannels), w, share);
+      share_peek(int'(pending[i] % NumChannels), pending[i], share);
       if (share == '0) begin
-        repaired[w] = 1'b1;
+        pending.delete(i);
         if (first_frame < 0) first_frame = frame_count;
         last_frame = frame_count;
       end
     end
-    if (frame_count > 4 * FaultWords / (ScrubBlocks * ScrubBlockSlots)) begin
-      fail($sformatf("%0d of %0d words scrubbed after %0d frames", repaired.size(), FaultWords, frame_count));
-      break;
+    if (++frame_count > 3 * groups) begin
+      fail($sformatf("%0d of %0d sampled words scrubbed after %0d frames", groups - pending.size(), groups,
+                     frame_count));
+      return;
     end
   end
 
@@ -927,6 +1064,18 @@ task automatic test_scrub_cover();
   $display("METRIC scrub_cover_frames %0d", last_frame - first_frame + 1);
   $display("METRIC scrub_cover_cycles_full %0d", full);
   if (full > 34_000_000) fail($sformatf("scrub covers every word in %0d cycles at full size, target 34000000", full));
+
+  fault_wait_edges(2);
+  begin
+    int missed;
+    missed = 0;
+    for (longint w = 0; w < FaultWords; w++) begin
+      logic [ShareW-1:0] share;
+      share_peek(int'(w % NumChannels), w, share);
+      if (share != '0 && missed++ < 8) fail($sformatf("word %0h not scrubbed after the sampled words were", w));
+    end
+    if (missed != 0) fail($sformatf("%0d words not scrubbed", missed));
+  end
 endtask
 
 // REGISTERS
@@ -1010,11 +1159,12 @@ task automatic test_regs_commit();
 
   // the scrub enable written in frame n acts from frame n + 1
   fault_scrub_region(8, frame, base);
-  fill_region(base, 256);
-  for (int i = 0; i < 4; i++) begin
+  fill_region(base - 64, 320);
+  // One channel per block, so that no channel is named often enough to be accused.
+  for (int i = -1; i < 4; i++) begin
     for (int b = 0; b < 4; b++) begin
       fault_track(base + 64 * i + 4 * b);
-      fault_corrupt(1, base + 64 * i + 4 * b, 32'h0000_0001);
+      fault_corrupt(b, base + 64 * i + 4 * b, 32'h0000_0001);
     end
   end
   if (fault_now() >= frame - 2) fail($sformatf("test setup: frame %0d too close to the scrub frame %0d",
@@ -1024,14 +1174,14 @@ task automatic test_regs_commit();
   fault_reg_write(RegScrub, 32'h1);
   written = fault_now();
   fault_wait_frame(frame + 5);
-  for (int i = 0; i < 4; i++) begin
+  for (int i = -1; i < 4; i++) begin
     for (int b = 0; b < 4; b++) begin
       logic [ShareW-1:0] share;
       longint word;
       bit repaired;
       word = base + 64 * i + 4 * b;
-      share_peek(1, word, share);
-      repaired = share == enc_share(1, fault_newest(word));
+      share_peek(b, word, share);
+      repaired = share == enc_share(b, fault_newest(word));
       if ((frame + i >= written + 1) != repaired) begin
         fail($sformatf("scrub enabled in frame %0d: word %0h of frame %0d %s", written, word, frame + i,
                        repaired ? "repaired" : "not repaired"));
@@ -1039,6 +1189,9 @@ task automatic test_regs_commit();
     end
   end
   hit("scrub enable commit");
+
+  // the group before the enable keeps its errors, which would fail the rebuild below
+  for (int b = 0; b < 4; b++) fault_corrupt(b, base - 64 + 4 * b, 32'h0000_0001);
 
   // the rebuild rate, a schedule setting, acts from frame n + 2
   begin
@@ -1096,6 +1249,30 @@ task automatic test_regs_slverr();
   fault_reg_write(RegDropCount, 32'h1);
   fault_reg_write(RegHealth + 4, 32'h1);
   fault_reg_write(RegReport + 8, 32'h1);
+  fault_read_all("after refused addresses");
+
+  // PSTRB and PPROT: partial or unprivileged writes are refused, reads ignore both
+  for (int i = 0; i < 40; i++) begin
+    logic [ApbAddrW-1:0] targets[4];
+    logic [ApbAddrW-1:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+    logic [2:0] prot;
+    bit slverr;
+    targets = '{RegScrub, RegIrqEnable, RegIrqSourceEnable, RegRebuildRate};
+    addr = targets[rng_range(0, 3)];
+    data = 32'(rng_next());
+    if (addr == RegScrub) data &= 32'h0000_0031;
+    strb = rng_range(0, 2) == 0 ? 4'(rng_next()) : 4'hf;
+    prot = 3'(rng_next());
+    fault_reg_write_ext(addr, data, strb, prot);
+    fault_reg_expect(addr, '1, fault_regs.shadow[addr], $sformatf("after a write with PSTRB %h PPROT %03b", strb,
+                                                                  prot));
+    fault_apb_read_ext(RegId, 4'(rng_next()), 3'(rng_next()), data, slverr);
+    if (slverr || data != 32'h4c44_5243) fail($sformatf("ID read with random PSTRB and PPROT: PSLVERR %0b, data %08h",
+                                                       slverr, data));
+  end
+  hit("PSTRB and PPROT");
   fault_read_all("after refused accesses");
   fault_wait_edges(3);
   fault_expect_state('0, "nothing excluded after refused accesses");
@@ -1148,6 +1325,13 @@ task automatic test_regs_reset();
     int guard;
     guard = 0;
     while (cluster_rst[(victim + 1) % NumChannels] !== 1'b1 && guard++ < 12 * FrameCycles) cycles(1);
+    cycles(1);
+    $display("second cycle of the restart reset: irq_o %b%b%b%b, m_axis_tvalid %b%b%b%b, s_axis_tready %b%b%b%b",
+             g_chan[3].irq, g_chan[2].irq, g_chan[1].irq, g_chan[0].irq, g_chan[3].m_axis_tvalid,
+             g_chan[2].m_axis_tvalid, g_chan[1].m_axis_tvalid, g_chan[0].m_axis_tvalid, g_chan[3].s_axis_tready,
+             g_chan[2].s_axis_tready, g_chan[1].s_axis_tready, g_chan[0].s_axis_tready);
+    cycles(7);
+    fault_note_restart();
   end
   fault_first_access(RegScrub, data);
   if (data != 32'h1) fail($sformatf("SCRUB reads %08h in the first cycle after the restart", data));
