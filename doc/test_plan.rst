@@ -259,13 +259,17 @@ into report slices, the command and accusation rules and the scrub pointer.
      - an access in the first cluster cycle after release, all channels identical
    * - ``top_rejoin_excluded``
      - rejoin while another channel is excluded
-     - the joiner adopts the mask, reads correct everywhere
+     - the joiner adopts the mask, words untouched since its reset read correctly,
+       words written while it was held read as SLVERR (two erased shares and no check
+       left, outside the single-fault hypothesis)
    * - ``top_fresh_partial_faulty``
      - a partial write to a never-written word with a faulty share
      - the merged value in every channel
    * - ``top_scrub_cover``
-     - scrub running from power-up
-     - every word read once per pass, cycles to cover scaled to full size
+     - errors seeded in every word with the scrubber off and accusation off, then
+       scrubbing enabled at a frame edge
+     - the first word of every 64-word group sampled each frame, every word repaired,
+       cycles to cover scaled to full size
    * - ``top_regs_lockstep``
      - every register read after power-up, under a two-faced health word, a lost
        relay and link CRC errors
