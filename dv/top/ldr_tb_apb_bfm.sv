@@ -81,12 +81,17 @@ module ldr_tb_apb_bfm
         phase = ApbSetup;
         setup_cc = cc + 1;
         psel_o <= 1'b1;
-        pprot_o <= 3'b001;
         penable_o <= 1'b0;
         paddr_o <= apb_queue[Chan][0].addr;
         pwrite_o <= apb_queue[Chan][0].write;
         pwdata_o <= apb_queue[Chan][0].write ? apb_queue[Chan][0].data : '0;
-        pstrb_o <= apb_queue[Chan][0].write ? 4'hf : 4'h0;
+        if (apb_attr.exists(apb_queue[Chan][0].tag)) begin
+          pstrb_o <= apb_attr[apb_queue[Chan][0].tag].strb;
+          pprot_o <= apb_attr[apb_queue[Chan][0].tag].prot;
+        end else begin
+          pstrb_o <= apb_queue[Chan][0].write ? 4'hf : 4'h0;
+          pprot_o <= 3'b001;
+        end
       end
     end
   end

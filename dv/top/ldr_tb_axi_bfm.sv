@@ -59,7 +59,7 @@ module ldr_tb_axi_bfm
   // STATE
   longint cc;  // number of the cluster cycle in progress
   bit released;
-  bit dead;
+  bit held;  // idle after a release, until the cluster runs again
   int ar_index;
   int aw_index;
   int w_index;
@@ -82,6 +82,10 @@ module ldr_tb_axi_bfm
   int rst_low_cycles;
   bit was_running;
   bit armed;
+  bit marker_known;
+  logic [FrameNumW-1:0] marker_frame;  // frame number of the last marker while running
+  longint marker_slot0;
+  int restarts;
 
   // PROBE
   // While set, AR and W are offered with the cluster in reset, and every acceptance is
@@ -141,20 +145,22 @@ module ldr_tb_axi_bfm
     // random power-up value is not taken for a release.
     if (cluster_rst_i === 1'b1 && rst_low_cycles > 1) armed = 1'b1;
 
-    if (cluster_rst_i !== 1'b0 || !armed) begin
-      if (released && !dead) begin
-        dead = 1'b1;
-        hit("cluster reset after release");
-        $display("%t ch%0d cluster back in reset at cc %0d", $realtime, Chan, cc);
+    if (cluster_rst_i !== 1'b0 || !armed || !running[Chan]) begin
+      if (released && !held) begin
+        held = 1'b1;
+        if (cluster_rst_i !== 1'b0) begin
+          hit("cluster reset after release");
+          $display("%t ch%0d cluster back in reset at cc %0d", $realtime, Chan, cc);
+        end
       end
+      if (held && rst_ni === 1'b1 && cluster_ce_i === 1'b1) follow_frames();
       drive_idle();
-    end else if (!dead && !running[Chan]) begin
-      dead = 1'b1;
-      drive_idle();
-    end else if (!dead && cluster_ce_i) begin
+    end else if (cluster_ce_i) begin
       if (!released) begin
         released = 1'b1;
         $display("%t ch%0d cluster released", $realtime, Chan);
+      end else if (held) begin
+        resume();
       end
       sample_cycle();
       cc++;
@@ -176,6 +182,48 @@ module ldr_tb_axi_bfm
     bready_o  <= 1'b0;
   endtask
 
+  // HOLD AND RESUME
+  // The cluster cycle count runs on through a hold and is set again from the frame number
+  // of every marker, so a channel back from a core reset counts like the others. Frame
+  // numbers are taken relative to the last marker seen while running, because a reset
+  // channel numbers its frames from zero until it is adopted.
+  task automatic follow_frames();
+    if (marker_known && is_ctrl(tx_flit_i) && tx_flit_i[FlitW-1-:4] == CtrlMarker) begin
+      slot0_cc = marker_slot0 + longint'(FrameNumW'(tx_flit_i[FlitW-5-:FrameNumW] - marker_frame)) * SlotsPerFrame;
+      cc = slot0_cc + MarkerFlitDelay;
+    end
+    cc++;
+  endtask
+
+  // Requests accepted before the hold are never answered, a partly sent W burst is
+  // abandoned, and requests due before the release are skipped.
+  task automatic resume();
+    int skipped;
+    held = 1'b0;
+    restarts++;
+    rd_queue = {};
+    b_queue = {};
+    r_pending = 1'b0;
+    b_pending = 1'b0;
+    next_free_cc = 0;
+    last_r_hs_cc = -1000;
+    if (w_beat != 0) w_index++;
+    w_beat = 0;
+    if (aw_index < w_index) aw_index = w_index;
+    skipped = 0;
+    while (ar_index < ar_stream.size() && ar_stream[ar_index].issue_cc < cc) begin
+      ar_index++;
+      skipped++;
+    end
+    while (aw_index < aw_stream.size() && aw_stream[aw_index].issue_cc < cc) begin
+      aw_index++;
+      skipped++;
+    end
+    w_index = aw_index;
+    hit("AXI resumed after a hold");
+    $display("%t ch%0d cluster running again at cc %0d, %0d requests skipped", $realtime, Chan, cc, skipped);
+  endtask
+
   // HANDSHAKES OF THE CLUSTER CYCLE THAT ENDED
   task automatic sample_cycle();
     // slot map from the marker on link 0
@@ -188,6 +236,9 @@ module ldr_tb_axi_bfm
       frame_r_beats = 0;
       slot0_cc = cc - MarkerFlitDelay;
       slot_known = 1'b1;
+      marker_known = 1'b1;
+      marker_frame = tx_flit_i[FlitW-5-:FrameNumW];
+      marker_slot0 = slot0_cc;
     end
 
     // AR
@@ -436,7 +487,11 @@ module ldr_tb_axi_bfm
   initial begin
     cc = 0;
     released = 1'b0;
-    dead = 1'b0;
+    held = 1'b0;
+    marker_known = 1'b0;
+    marker_frame = '0;
+    marker_slot0 = 0;
+    restarts = 0;
     ar_index = 0;
     aw_index = 0;
     w_index = 0;

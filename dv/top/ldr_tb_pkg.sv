@@ -497,6 +497,15 @@ package ldr_tb_pkg;
     int tag;
   } apb_req_t;
 
+  // PSTRB and PPROT of an access, by tag. A tag without an entry uses the defaults of
+  // apb_read and apb_write, so requests queued directly keep their old form.
+  typedef struct {
+    logic [3:0] strb;
+    logic [2:0] prot;
+  } apb_attr_t;
+
+  apb_attr_t apb_attr[int];
+
   typedef struct {
     longint cc;
     logic [ApbDataW-1:0] data;
@@ -726,6 +735,7 @@ package ldr_tb_pkg;
             int slot;
             logic [PayloadW-1:0] expected;
             slot = Cmd2First + RecordWords * i + w;
+            if (!cmd_log[c][link_of(c, m)][frame].seen[slot]) continue;
             expected = line_word(s, c, frame, Cmd1First + w);
             if (cmd_log[c][link_of(c, m)][frame].sent[slot] !== expected) begin
               if (bad == 0) begin
@@ -745,6 +755,7 @@ package ldr_tb_pkg;
       for (int l = 1; l < NumLinks; l++) begin
         if (!cmd_log[k][l].exists(frame) || !cmd_log[k][0].exists(frame)) continue;
         for (int w = 0; w < RecordWords; w++) begin
+          if (!cmd_log[k][l][frame].seen[Cmd1First+w] || !cmd_log[k][0][frame].seen[Cmd1First+w]) continue;
           if (cmd_log[k][l][frame].sent[Cmd1First+w] !== cmd_log[k][0][frame].sent[Cmd1First+w]) begin
             fail($sformatf("ch%0d frame %0d sends record word %0d as %08h on link 0 and %08h on link %0d", k,
                            frame, w, cmd_log[k][0][frame].sent[Cmd1First+w],

@@ -575,6 +575,25 @@ task automatic test_fresh_byte_write();
   end
 endtask
 
+// Health words of every channel's own records, one frame a line.
+function automatic void show_health_words();
+  longint last;
+  last = -1;
+  for (int ch = 0; ch < NumChannels; ch++) begin
+    foreach (cmd_log[ch][0][f]) if (f > last) last = f;
+  end
+  for (longint f = 0; f <= last; f++) begin
+    string line;
+    line = $sformatf("frame %0d health", f);
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      record_t own;
+      if (own_record(ch, f, own)) line = {line, $sformatf(" %08h", own.health)};
+      else line = {line, " --------"};
+    end
+    $display("%s", line);
+  end
+endfunction
+
 // Initial synchronization from random phases, measured from the last reset release.
 task automatic test_sync(input int fault_mode);
   realtime locked;
@@ -606,7 +625,21 @@ task automatic test_sync(input int fault_mode);
   end
   $display("METRIC frames_to_sync %0.2f", frames);
   if (frames > 8.0) fail($sformatf("lock took %0.2f frames, target 8", frames));
-  wait_clusters();
+  begin
+    int guard;
+    bit all;
+    guard = 0;
+    do begin
+      cycles(16);
+      all = 1'b1;
+      for (int ch = 0; ch < NumChannels; ch++) if (running[ch] && !chan_released(ch)) all = 1'b0;
+    end while (!all && ++guard < 24 * FrameCycles / 16);
+    if (!all) begin
+      show_health_words();
+      fail("not every fault-free cluster was released within 24 frames of the lock");
+      return;
+    end
+  end
   begin
     longint cc;
     cc = issue_base();

@@ -143,8 +143,17 @@ task automatic check_exchange(input bit check_input);
       record_t sent;
       if (!own_record(s, f, sent)) continue;
       for (int m = 0; m < NumChannels; m++) begin
+        bit complete;
         if (!lockstep_set[m] || m == s) continue;
         if (!cmd_log[m][0].exists(f)) continue;
+
+        // every relay of the frame must have gone out
+        complete = 1'b1;
+        for (int c = 0; c < NumChannels; c++) begin
+          if (c == m || c == s || !lockstep_set[c]) continue;
+          if (!cmd_log[c][link_of(c, m)].exists(f) || !cmd_log[c][link_of(c, m)][f].seen[CmdSlots-1]) complete = 1'b0;
+        end
+        if (!complete) continue;
         if (agreed_record(m, s, f) !== sent) begin
           fail($sformatf("frame %0d: ch%0d would agree on %064h for fault-free ch%0d, which sent %064h", f, m,
                          agreed_record(m, s, f), s, sent));

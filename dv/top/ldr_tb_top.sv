@@ -11,6 +11,8 @@ module ldr_tb_top
 );
 
   localparam int unsigned PhyLatency = 12;
+  localparam int unsigned LinkLossFlits = 4;
+  localparam int unsigned RealignCycles = 64;  // hunt over 40 offsets, then presync
 
   // CLOCKS AND RESETS
   logic clk[NumChannels];
@@ -322,7 +324,9 @@ module ldr_tb_top
         logic [FlitW-1:0] line;
         bit ctrl;
         bit data;
+        bit line_failed;
         ctrl_kind_e kind;
+        link_since_loss[ch][l]++;
         flit = tx_data[ch][l];
         line = flit;
         ctrl = flit == make_flit(flit[FlitW-1-:PayloadW], 1'b1);
@@ -330,6 +334,7 @@ module ldr_tb_top
         kind = ctrl_kind_e'(flit[FlitW-1-:4]);
 
         if (ctrl && kind == CtrlMarker) begin
+          if (link_unaligned[ch][l] && link_since_loss[ch][l] >= RealignCycles) link_unaligned[ch][l] = 1'b0;
           position = 0;
           entry.frame = longint'(flit[FlitW-5-:FrameNumW]);
           entry.seen = '0;
@@ -358,11 +363,18 @@ module ldr_tb_top
             end
           end
           line = make_flit(payload ^ cmd_keys[position], 1'b0) ^ FlitW'(bad_crc);
+          line_failed = bad_crc;
+          count_failure(ch, l, line_failed);
           entry.sent[position] = flit[FlitW-1-:PayloadW] ^ cmd_keys[position];
           entry.line[position] = payload;
           entry.seen[position] = 1'b1;
-          entry.lost[position] = bad_crc;
-          if (position == int'(CmdSlots) - 1) cmd_log[ch][l][entry.frame] = entry;
+          entry.lost[position] = bad_crc || link_unaligned[ch][l];
+
+          // A core reset can cut a frame short after its round-1 words went out, and
+          // the peers still relay those words, so the frame is logged flit by flit.
+          cmd_log[ch][l][entry.frame] = entry;
+        end else begin
+          count_failure(ch, l, (!ctrl && !data) || (ctrl && ctrl_fault_kind[ch][l] == kind && kind != CtrlNone));
         end
 
         if (ctrl && ctrl_fault_kind[ch][l] == kind && kind != CtrlNone) begin
@@ -544,8 +556,53 @@ module ldr_tb_top
     endcase
   endfunction
 
+  // Every lockstep access runs in the one process below, because Verilator inlines a
+  // timed task at each call site and the access body is large.
+  int apb_ticket = 0;  // next ticket handed out
+  int apb_turn = 0;  // ticket being served
+  bit apb_start = 1'b0;
+  bit apb_op_write;
+  logic [ApbAddrW-1:0] apb_op_addr;
+  logic [31:0] apb_op_wdata;
+  logic [3:0] apb_op_strb;
+  logic [2:0] apb_op_prot;
+  logic [31:0] apb_op_rdata;
+  bit apb_op_slverr;
+
+  initial begin
+    forever begin
+      wait (apb_start);
+      apb_run(apb_op_write, apb_op_addr, apb_op_wdata, apb_op_strb, apb_op_prot, apb_op_rdata, apb_op_slverr);
+      apb_start = 1'b0;
+    end
+  end
+
+  task automatic apb_access_ext(input bit write, input logic [ApbAddrW-1:0] addr, input logic [31:0] wdata,
+                                input logic [3:0] strb, input logic [2:0] prot, output logic [31:0] rdata,
+                                output bit slverr);
+    int ticket;
+    ticket = apb_ticket++;
+    wait (apb_turn == ticket && !apb_start);
+    apb_op_write = write;
+    apb_op_addr = addr;
+    apb_op_wdata = wdata;
+    apb_op_strb = strb;
+    apb_op_prot = prot;
+    apb_start = 1'b1;
+    wait (!apb_start);
+    rdata = apb_op_rdata;
+    slverr = apb_op_slverr;
+    apb_turn++;
+  endtask
+
   task automatic apb_access(input bit write, input logic [ApbAddrW-1:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit slverr);
+    apb_access_ext(write, addr, wdata, write ? 4'hf : 4'h0, 3'b001, rdata, slverr);
+  endtask
+
+  task automatic apb_run(input bit write, input logic [ApbAddrW-1:0] addr, input logic [31:0] wdata,
+                         input logic [3:0] strb, input logic [2:0] prot, output logic [31:0] rdata,
+                         output bit slverr);
     longint issue;
     int tag;
     int reference;
@@ -567,6 +624,7 @@ module ldr_tb_top
     end
     issue += 8;
     tag = ++apb_tag;
+    apb_attr[tag] = '{strb: strb, prot: prot};
     for (int ch = 0; ch < NumChannels; ch++) begin
       if (lockstep_set[ch]) apb_queue[ch].push_back('{issue_cc: issue, addr: addr, data: wdata, write: write, tag: tag});
     end
@@ -590,6 +648,7 @@ module ldr_tb_top
       if (++guard > 8 * FrameCycles) begin
         fail($sformatf("APB %s of %03h issued at cc %0d never completed", write ? "write" : "read", addr, issue));
         for (int ch = 0; ch < NumChannels; ch++) apb_queue[ch] = {};
+        apb_attr.delete(tag);
         return;
       end
     end while (!all);
@@ -603,6 +662,7 @@ module ldr_tb_top
                        answer[reference].slverr, ch, answer[ch].cc, answer[ch].data, answer[ch].slverr));
       end
     end
+    apb_attr.delete(tag);
     rdata = answer[reference].data;
     slverr = answer[reference].slverr;
     apb_last_cc = answer[reference].cc;
@@ -698,6 +758,27 @@ module ldr_tb_top
       if (lockstep_set[ch] && axis_cc(ch) < horizon) horizon = axis_cc(ch);
     end
     return horizon;
+  endfunction
+
+  // A peer drops to hunt after LinkLossFlits failed flits in a row and takes no slot
+  // until it has realigned and seen a marker, so the flits of that gap are lost.
+  // The state is kept at module level, because Verilator turned a per-block copy into a
+  // local of the always block and lost it between flits.
+  int link_failed_run[NumChannels][NumLinks] = '{default: 0};  // failed flits in a row
+  bit link_unaligned[NumChannels][NumLinks] = '{default: 1'b0};  // the peer has dropped to hunt
+  int link_since_loss[NumChannels][NumLinks] = '{default: 0};
+
+  function automatic void count_failure(input int chan, input int link, input bit failed);
+    if (!failed) begin
+      link_failed_run[chan][link] = 0;
+      return;
+    end
+    link_failed_run[chan][link]++;
+    if (link_failed_run[chan][link] >= int'(LinkLossFlits) && !link_unaligned[chan][link]) begin
+      link_unaligned[chan][link] = 1'b1;
+      link_since_loss[chan][link] = 0;
+      hit("link alignment lost");
+    end
   endfunction
 
   // COMMAND-PHASE FAULTS

@@ -6,14 +6,24 @@ TOP_TB_SRC := dv/top/ldr_tb_pkg.sv dv/common/ldr_phy_model.sv dv/top/ldr_tb_cloc
 TOP_TB_DEPS := $(TOP_TB_SRC) $(wildcard dv/top/*.svh rtl/*.sv rtl/*.f rtl/chk/*.sv)
 # Loops are not unrolled, because every test task is inlined into one function and unrolled
 # channel loops inside it make that function too large to compile in reasonable time.
-TOP_TB_FLAGS := --binary --timing --assert -j 3 -O2 --unroll-count 1 --x-assign unique --x-initial unique \
+TOP_TB_FLAGS := --main --exe --timing --assert -j 3 -O2 --unroll-count 1 --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Idv/top --top-module ldr_tb_top -GWordsLog2=12
+
+# The root file holds the test sequencer, one coroutine of about 190,000 lines, which
+# takes over ten minutes at -Os. It runs once per test step, so it is compiled at -O0
+# (under a minute) without the precompiled header, which must match the -Os flags of the
+# other files. The RTL and the bus models keep -Os.
+TOP_TB_ROOT := Vldr_tb_top___024root__0
+TOP_TB_MAKE = $(MAKE) --no-print-directory -C $(BUILD)/top/frame$* -f Vldr_tb_top.mk
 
 # One build per frame length, since FrameCycles is a parameter of ldr_top.
 $(BUILD)/top/frame%/ldr_tb_top: $(TOP_TB_DEPS)
 	@mkdir -p $(BUILD)/top
-	$(VERILATOR) $(TOP_TB_FLAGS) -GFrameCycles=$* --Mdir $(BUILD)/top/frame$* -o ldr_tb_top \
-	  -f $(TOP_F) -f rtl/ldr_chk.f $(TOP_TB_SRC) > $(BUILD)/top/build$*.log 2>&1 || \
+	{ $(VERILATOR) $(TOP_TB_FLAGS) -GFrameCycles=$* --Mdir $(BUILD)/top/frame$* -o ldr_tb_top \
+	    -f $(TOP_F) -f rtl/ldr_chk.f $(TOP_TB_SRC) && \
+	  $(TOP_TB_MAKE) Vldr_tb_top__pch.h.fast.gch && \
+	  $(TOP_TB_MAKE) OPT_FAST=-O0 VK_PCH_I_FAST= $(TOP_TB_ROOT).o && \
+	  $(TOP_TB_MAKE) -j 3 ldr_tb_top; } > $(BUILD)/top/build$*.log 2>&1 || \
 	  { tail -40 $(BUILD)/top/build$*.log; exit 1; }
 
 .PHONY: test-top
