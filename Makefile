@@ -15,7 +15,7 @@ TESTS :=
 FORMAL :=
 LINT :=
 
-.PHONY: all ci lint test elab formal model mutants pnr synth clean
+.PHONY: all ci lint test elab formal model mutants pnr synth timing clean
 all: ci
 ci: lint elab test formal mutants
 
@@ -51,5 +51,9 @@ FLOW_RUN = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(BUILD)/flow/$(1) FLOW_VARIANT=$(1) NUM_CORES=$$(nproc) TMPDIR=/tmp
 synth:
 	$(call FLOW_RUN,full) LDR_WORDS_LOG2=19 synth
+# timing stops after the floorplan, whose report holds setup and hold slack with ideal
+# clocks at the reduced word count.
+timing:
+	$(call FLOW_RUN,reduced) LDR_WORDS_LOG2=13 floorplan
 pnr:
 	$(call FLOW_RUN,reduced) LDR_WORDS_LOG2=13
