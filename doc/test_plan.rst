@@ -138,8 +138,8 @@ Tests
        every channel, so three channels see a bad remote share and one a bad local
        share; cover: corruption still present after the read
    * - ``top_fault_skew_share``
-     - one channel's links delayed by 3 cycles (the allowed skew), with a corrupted
-       share in another channel
+     - one channel's links delayed by 3 cycles (the allowed skew) from power-up, with
+       a corrupted share in another channel
      - as above
    * - ``top_rx_reset``
      - receive resets of random links at random phases, 16 to 40 receive cycles long,

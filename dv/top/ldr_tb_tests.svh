@@ -398,14 +398,15 @@ endtask
 task automatic test_fault_share(input bit with_skew);
   longint cc;
   int late;
+  late = 3;
+  // The late channel's shares arrive at the edge of the allowed skew. The delay is set
+  // before power-up, because a PHY delay changed under traffic replays flits with good
+  // CRCs, which shift that link's slots until the next marker.
+  if (with_skew) begin
+    for (int l = 0; l < NumLinks; l++) phy_delay(late, l, 3);
+  end
   power_up(1'b0, 16);
   wait_clusters();
-  late = 3;
-  if (with_skew) begin
-    // the late channel's shares arrive at the edge of the allowed skew
-    for (int l = 0; l < NumLinks; l++) phy_delay(late, l, 3);
-    cycles(3 * FrameCycles);
-  end
   fill_region(0, 128);
   for (int round = 0; round < 8; round++) begin
     int victim;
