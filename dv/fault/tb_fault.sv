@@ -23,6 +23,7 @@ module tb_fault;
   logic [SlotW-1:0] t_slot;
   logic [FrameNumW-1:0] t_frame;
   logic t_edge;
+  bit [3:0] settled;
   logic [NumChannels-1:0] rst_n;
   logic [NumChannels-1:0] init_busy;
   logic [NumChannels-1:0] down;  // frame clock of the channel stopped
@@ -606,7 +607,8 @@ module tb_fault;
         lm[i].cap_synd[1] = {1'b1, 15'd0, res_syndrome[i][corr]};
       end
     end
-    for (int l = 0; l < NumLinks; l++) begin
+    // link events count only while the channel is adopted
+    for (int l = 0; l < NumLinks && m[i].adopted; l++) begin
       int d;
       d = (i + 1 + l) % NumChannels;
       if (crc_error[i][l]) lm[i].count[4+l] = sat16(lm[i].count[4+l] + 1);
@@ -704,7 +706,7 @@ module tb_fault;
       h = o_health[i];
       if (h.exclude !== m[i].exclude || h.erasure !== (|m[i].exclude) || h.started !== m[i].started
           || h.adopted !== m[i].adopted || h.cluster_hold !== m[i].hold
-          || h.rebuild_active !== m[i].rb_active || h.locked !== !init_busy[i]
+          || h.rebuild_active !== m[i].rb_active || h.locked !== settled[i]
           || h.rebuild_error !== rb_error[i] || h.rebuild_progress !== 8'(m[i].progress)
           || h.spare !== '0 || h.spare_mode !== '0)
         fail($sformatf("ch%0d health word %h", i, h));
@@ -745,6 +747,10 @@ module tb_fault;
       run  = rst_n[i] && !down[i];
       live = run && !init_busy[i];
       if (rst_n[i]) check_channel(i);
+
+      // locked is shown from the second locked frame on
+      if (!live) settled[i] = 1'b0;
+      else if (edge_load) settled[i] = 1'b1;
 
       // model update of this edge
       if (!rst_n[i]) begin
