@@ -301,7 +301,7 @@ start asserted, so that no assertion samples the random state before the first r
 Results
 -------
 
-Run of all 19 tests on their fixed seeds, with the bound checkers, by ``make test-top``.
+Run of all 46 tests on their fixed seeds, with the bound checkers, by ``make test-top``.
 
 .. list-table::
    :header-rows: 1
@@ -310,7 +310,7 @@ Run of all 19 tests on their fixed seeds, with the bound checkers, by ``make tes
      - measured
      - target
    * - first-beat latency
-     - 31 cluster cycles in every one of 24,713 reads, variance 0
+     - 31 cluster cycles in every one of 36,918 reads, variance 0
      - one constant of at most 32, variance 0
    * - R beats per active cycle, frame 4096
      - 97.83% over 3 whole frames, equal to the schedule's processor slots
@@ -319,10 +319,13 @@ Run of all 19 tests on their fixed seeds, with the bound checkers, by ``make tes
      - 82.58%, equal to the schedule's processor slots
      - none at this length
    * - largest edge spread of fault-free channels
-     - 1.93 cycles
+     - 1.93 cycles at frame 512, 1.80 cycles at frame 4096
      - 3 cycles
    * - frames from the last reset release to lock
      - 2.09 fault-free, 3.93 with a silent channel, 1.93 with a two-faced one
      - 8 frames
+   * - scrub cover, scaled to 2^19 words and frame 4096
+     - 33,554,432 cycles
+     - 34,000,000 cycles
 
 Every test passed, and the known-failure list is empty.

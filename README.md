@@ -103,7 +103,7 @@ vectors in `dv/tests/cases/`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| first-beat read latency | one constant, at most 32 cycles, zero variance | 31 cycles in every read, variance 0 (18,681 reads at 512-cycle frames, 14,074 at 4,096) | `test-top` |
+| first-beat read latency | one constant, at most 32 cycles, zero variance | 31 cycles in every one of 36,918 reads over the 46 top-level tests, variance 0 | `test-top` |
 | R beats in back-to-back 8-beat read bursts | at least 97% of cycles | 97.83% at a 4,096-cycle frame | `test-top` |
 | spread of fault-free frame edges, ±100 ppm, one two-faced channel | 3 cycles | 1.93 cycles (512-cycle frames), 1.80 cycles (4,096-cycle frames, early at one neighbour and late at another) | `test-top` |
 | the same, frame unit alone, all sign combinations of ±100 ppm | 3 cycles | 2.64 cycles (4,096-cycle frames) | `test-frame` |
@@ -111,11 +111,11 @@ vectors in `dv/tests/cases/`.
 | scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 million (from 2^10 words) | `test-top`; `test-scrub` |
 | marker arrival delay of an aligned link | | 17 cycles (18 at some clock phases) | `test-link` |
 | release margin at the worst frame skew | | 1 slot | `test-link` |
-| one-line RTL mutants | 30, at most two waived | MUTANT_RESULT | `mutants` |
-| setup slack at 480 MHz (2,083 ps), slow corner, 2^13 words, after floorplan with ideal clocks | no negative slack | +3.4 ps worst (input ARLEN to ARREADY); core clock fmax 480.9 MHz | `timing` |
-| full-size synthesis | | SYNTH_RESULT | `synth` |
+| one-line RTL mutants | 30, at most two waived | 54 drawn over ten units: 51 killed, 2 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
+| setup slack at 480 MHz (2,083 ps), slow corner, 2^13 words, after floorplan with ideal clocks | no negative slack | +20.2 ps worst (input ARLEN to ARREADY); core clock fmax 484.8 MHz | `timing` |
+| full-size synthesis | | 228,717 cells including 256 macros, 888,972 um2 (213,076 cells at 2^13 words) | `synth`; `timing` |
 
-A full `.ci/run` took CI_MINUTES minutes on an 8-core machine.
+A full `.ci/run` took 33 minutes on an 8-core machine.
 
 ## Known issues
 
@@ -126,7 +126,7 @@ A full `.ci/run` took CI_MINUTES minutes on an 8-core machine.
   traffic, so the skew tests set their delays before power-up.
 - Timing is known only at the floorplan stage with ideal clocks and no wires, where
   the worst setup path (ARLEN to ARREADY, a combinational input-to-output path within
-  the 20% of the period that the port budgets leave) has 3.4 ps of slack. Placement
+  the 20% of the period that the port budgets leave) has 20.2 ps of slack. Placement
   will very likely make it negative. A lasting fix needs a registered ARREADY, which
   changes the AR timing. Direct register outputs show up to -61 ps of hold slack
   against the 5% output hold budget, which the flow's hold repair after clock-tree
