@@ -227,9 +227,19 @@ A write to ``CMD`` passes the command word, with its reserved bits zero, to the 
 phase in the first cluster cycle after the PREADY cycle. It is not held for an edge.
 ``CMD`` reads back the last word written.
 
+A restart discards every ``CMD`` write whose PREADY cycle falls in the frame that ends at
+the restart's edge, the last slot included, and it does so in every channel alike. Such a
+write completes with OKAY, but its command is never sent in a record and never reports a
+completion. ``CMD`` and ``CMD_STATUS`` read zero from slot 0 of the next frame. A write in
+the last slot is the case to note. It reaches the command phase in slot 0 of the next
+frame, which is the restart's own cycle, and is dropped there. No slack cycle between
+the two lets it through.
+
 ``IRQ_STATUS`` bits are set by agreed events only. Bits 7..0 are set in the slot after
 the delivery slot of every frame by the agreed requests (``irq_agreed_o``), and bits
-11..8 by the fault events in slot 0 after an edge. Writing a one clears a bit. When a
+12..8 by the fault events in slot 0 after an edge. Bit 12 (``WB_LOST``) is set in slot 0
+of frame ``n + 1`` when a ``WB_LOST`` copy loaded at the delivery slot of frame ``n``
+is higher than it was. Writing a one clears a bit. When a
 set and a clear meet in one cycle the bit stays set. ``IRQ_ENABLE`` acts at once, and
 ``irq_o`` is high from the cluster cycle after a cycle in which ``IRQ_STATUS &
 IRQ_ENABLE`` is nonzero. ``IRQ_STATUS`` and ``irq_o`` are held low while the cluster is
@@ -242,10 +252,20 @@ once in 16 frames (the slice layout is given in :doc:`specification`). The regis
 marked live show the agreed fault state, the stream drop counts and the frame number,
 read with the same timing as any other register.
 
+``WB_LOST[c]`` holds the agreed count of scrub and rebuild write-backs lost by channel
+``c``. Channel ``c`` sends the count of the edge before frame ``n``, with ``n mod 4 = 0``,
+as four nibbles, low nibble first, in bits 31..28 of its health words of frames ``n`` to
+``n + 3``. ``WB_LOST[c]`` is loaded with the assembled count at the delivery slot of
+frame ``n + 3``, and only when all four nibbles were delivered since the last core reset
+or restart. A write-back lost in frame ``m`` is therefore shown from the delivery slot of
+frame ``4 * floor(m / 4) + 7`` on, at most 7 frames later. Every fault-free channel
+shows the same four values on the same cluster cycle.
+
 A restart clears, in its slot-0 cycle, ``IRQ_STATUS``, ``IRQ_ENABLE``, ``CMD``, the
-``HEALTH`` and ``REPORT`` copies, and returns every configuration register, shadow and
-committed value, to its reset value. A core reset does the same. A ``CMD`` write whose
-PREADY cycle is the last slot before a restart does not reach the command phase.
+``HEALTH``, ``WB_LOST`` and ``REPORT`` copies and the nibbles gathered for ``WB_LOST``,
+and returns every configuration register, shadow and committed value, to its reset
+value. A core reset does the same. The restart also clears the lost write-back count of
+every channel at its edge, so the counts start again from zero.
 
 .. list-table::
    :header-rows: 1
@@ -349,6 +369,7 @@ PREADY cycle is the last slot before a restart does not reach the command phase.
        * ``9`` ``INCLUDE`` a channel was included
        * ``10`` ``REBUILD_DONE`` a rebuild pass was decided
        * ``11`` ``CMD_DONE`` a command executed or expired
+       * ``12`` ``WB_LOST`` an agreed lost write-back count rose
    * - ``0x0c4``
      - ``IRQ_ENABLE``
      - RW
@@ -360,6 +381,7 @@ PREADY cycle is the last slot before a restart does not reach the command phase.
        * ``9`` ``INCLUDE``
        * ``10`` ``REBUILD_DONE``
        * ``11`` ``CMD_DONE``
+       * ``12`` ``WB_LOST``
    * - ``0x0c8``
      - ``IRQ_AGREED``
      - RO
@@ -385,7 +407,8 @@ PREADY cycle is the last slot before a restart does not reach the command phase.
      - Rebuild pass.
 
        * ``0`` ``ACTIVE`` pass runs or awaits its decision
-       * ``1`` ``FAILED`` last pass read an uncorrectable word
+       * ``1`` ``FAILED`` last pass read an uncorrectable word or lost a write-back
+       * ``2`` ``WB_LOST`` last pass failed on a lost rebuild write-back
        * ``5:4`` ``TARGET`` channel being rebuilt
        * ``15:8`` ``PROGRESS`` top 8 bits of the word pointer
    * - ``0x108``
@@ -402,6 +425,13 @@ PREADY cycle is the last slot before a restart does not reach the command phase.
      - Stream words dropped, one register per source channel.
 
        * ``15:0`` ``COUNT`` saturating count
+   * - ``0x120`` to ``0x12c``
+     - ``WB_LOST``
+     - RO
+     - ``0x00000000``
+     - Agreed lost write-backs, one register per channel.
+
+       * ``15:0`` ``COUNT`` saturating count of scrub and rebuild write-backs lost
    * - ``0x140`` to ``0x14c``
      - ``HEALTH``
      - RO
@@ -409,6 +439,7 @@ PREADY cycle is the last slot before a restart does not reach the command phase.
      - Agreed health word, one register per channel.
 
        * ``3:0`` ``EXCLUDE`` exclusion mask held by the channel
+       * ``4`` ``REBUILD_LOST`` rebuild write-back lost in the current or last pass
        * ``7`` ``ERASURE`` decoder mode of the channel
        * ``11:8`` ``ACCUSE`` channels it accuses
        * ``12`` ``LOCKED`` frame clock runs and share array initialized
@@ -416,9 +447,10 @@ PREADY cycle is the last slot before a restart does not reach the command phase.
        * ``14`` ``ADOPTED`` holds the agreed fault state
        * ``15`` ``REBUILD_ACTIVE`` rebuild pass runs
        * ``17:16`` ``REBUILD_TARGET`` rebuild target
-       * ``18`` ``REBUILD_ERROR`` uncorrectable word in the current or last pass
+       * ``18`` ``REBUILD_ERROR`` uncorrectable word or lost write-back in the current or last pass
        * ``19`` ``CLUSTER_HOLD`` cluster held by a restart or a late join
        * ``27:20`` ``REBUILD_PROGRESS`` top 8 bits of the rebuild pointer
+       * ``31:28`` ``WB_LOST_NIBBLE`` nibble n mod 4 of the lost write-back count, frame n
    * - ``0x400`` to ``0x4fc``
      - ``REPORT``
      - RO

@@ -442,6 +442,9 @@ itself and of the fault state.
    * - 3..0
      - ``exclude``
      - the exclusion mask this channel holds
+   * - 4
+     - ``rebuild_lost``
+     - a rebuild write-back was lost in the current or last pass
    * - 7
      - ``erasure``
      - decoder mode, 1 when any channel is excluded
@@ -466,15 +469,19 @@ itself and of the fault state.
      -
    * - 18
      - ``rebuild_error``
-     - an uncorrectable word was read in the current or last pass
+     - an uncorrectable word was read, or a rebuild write-back was lost, in the current
+       or last pass
    * - 19
      - ``cluster_hold``
      - the cluster is held in reset by a restart or a late join
    * - 27..20
      - ``rebuild_progress``
      - top 8 bits of the rebuild word pointer
+   * - 31..28
+     - ``wb_lost``
+     - nibble ``n mod 4`` of the lost write-back count, in frame ``n``
 
-Bits 6..4 and 31..28 are zero. The report slice (record word 7) of frame ``n`` is slice
+Bits 6..5 are zero. The report slice (record word 7) of frame ``n`` is slice
 ``n mod 16`` of this channel's local counters and captures, so the whole report
 travels once every 16 frames. Counters are 16 bits and saturate. Link CRC errors,
 missing flits and lost exchange copies are counted only while the channel is adopted,
@@ -546,12 +553,24 @@ agreed health word shows ``adopted``. At a frame edge a command word ``w`` with 
 operation other than none executes when a strict majority of ``E`` sent ``w`` in the
 frame that ends there: at once when every channel of ``E`` sent it, otherwise once the
 command watchdog has counted ``cmd_watchdog`` consecutive frames in which the same word
-held a strict majority (a setting of 0 or 1 executes at the first such frame). A local
-command word that has not executed by the ``cmd_watchdog + 2``-th frame edge after it
-was written expires and is reported as failed. A write in the last slot of a frame
-counts as written in the next frame, and a new write replaces a busy word. An executed
-command clears the matching local command word at the same edge. The command-done event
-reports only the local word, executed or expired. Operation values 0 and 6 to 15 never
+held a strict majority (a setting of 0 or 1 executes at the first such frame).
+
+The count is restarted in every channel at an edge where a channel adopts the agreed
+state (see the late join below). At such an edge a word with a strict majority counts
+its first frame, as if it had no majority before. Every channel can tell from the agreed
+health words of the frame that a channel ``j`` adopts at this edge: ``j`` shows
+``locked`` and not ``adopted``, and two channels other than ``j`` show ``started`` and
+``adopted``, agree on the mask and show no pass running. The joiner cannot know how long
+its peers have counted, so all of them start again together, and every fault-free
+channel, the joiner included, executes every command at the same edge.
+
+A local command word that has not executed by the ``cmd_watchdog + 2``-th frame edge
+after it was written expires and is reported as failed. A write in the last slot of a
+frame counts as written in the next frame, unless the edge executes a restart (see the
+restart below), and a new write replaces a busy word. An executed command clears the
+matching local command word at the same edge. The command-done event reports only the
+local word, executed or expired. A command whose count was restarted by a late join can
+expire before it executes, and software then repeats it. Operation values 0 and 6 to 15 never
 execute and expire as failed.
 
 .. list-table::
@@ -592,8 +611,9 @@ locked and receives agreed records, it looks at the other channels' agreed healt
 * If at least two other channels show ``started`` and ``adopted``, agree on the
   exclusion mask and show no pass running, the channel adopts that mask at the next
   edge and applies the rules of that edge with it. It is then a late joiner and holds
-  its cluster in reset (``cluster_hold``) until a restart executes. A channel does not
-  adopt while a pass runs, because it could not time the pass's end.
+  its cluster in reset (``cluster_hold``) until a restart executes. The command watchdog
+  of every channel restarts at that edge. A channel does
+  not adopt while a pass runs, because it could not time the pass's end.
 * If no channel shows ``started``, the power-up start applies. The start watchdog
   counts frame edges from the edge after the agreed health words first show at least
   three channels locked, and clears when they show fewer. With a first showing in frame
@@ -634,8 +654,10 @@ burst, and lets RMWs past their exchange read finish. The APB access in progress
 dropped. The input buffer, the output FIFO and the interrupt state are cleared. The
 configuration returns to its reset values, and every cluster-readable status register,
 counter, capture and agreed report copy is cleared, the command status included, so
-the restart command itself reports no completion. Exclusions and a running pass are
-kept. The cluster reset is released at
+the restart command itself reports no completion. Every local command word is
+dropped at ``R``, together with every command register write completed in the frame that
+ends at ``R``, its last slot included, so none of them is sent after the restart.
+Exclusions and a running pass are kept. The cluster reset is released at
 edge ``R + RestartHoldFrames`` (18 frames), after the pipelines have drained and one
 full report rotation has been received, in the same frame in every channel.
 
@@ -653,11 +675,14 @@ overwritten. The pass is done when its last result has been decoded, which happe
 the same slot everywhere. At the edge after the frame that follows that slot, ``x`` is
 included if no channel of ``E`` other than ``x`` shows ``rebuild_error`` in that frame's
 agreed health words. The pass is done one active cycle after the slot in which the last
-word's result is decoded. A rebuild write-back that is lost (its queue full, or its
-read never answered because the share array was zeroing) sets ``rebuild_error`` as an
-uncorrectable word does. A reintegrate command during a pass is refused, so a pass is
-never restarted. Otherwise ``x`` stays excluded and the failure is reported, with the addresses in
-the captures, so that software can rewrite those words and repeat the pass.
+word's result is decoded. A rebuild write-back that is lost (see below) sets
+``rebuild_error`` as an uncorrectable word does, and it also sets ``rebuild_lost``. A
+reintegrate command during a pass is refused, so a pass is never restarted. Otherwise
+``x`` stays excluded and the failure is reported, with the addresses in the captures, so
+that software can rewrite those words and repeat the pass. A failed pass sets
+``REBUILD_STATUS.FAILED``, and it also sets ``REBUILD_STATUS.WB_LOST`` when a channel of
+``E`` other than ``x`` shows ``rebuild_lost`` in the deciding frame's agreed health words.
+Both bits hold until the next pass is decided or a restart.
 
 The scrubber reads the 16 blocks of 4 scrub slots of every frame ``n`` with
 ``n mod 2**p == 0`` (``p`` = ``scrub_period``, 0 to 3) while scrubbing is enabled.
@@ -667,6 +692,22 @@ and a rejoining channel scrubs the same words. Scrub writes back like the rebuil
 word found uncorrectable is never written back, so it stays flagged until software
 rewrites it. At full size with ``p = 0`` every word is read once in 8,192 frames, or
 33.6 million cycles.
+
+Lost write-backs
+~~~~~~~~~~~~~~~~
+
+Scrub and rebuild each hold up to 8 write-backs in their own queue. A write-back is lost
+when its queue is full as its decoded word arrives, when its read is never answered
+(the share array was zeroing), or when it leaves the queue 64 slots or more after its
+read, since the share array no longer checks it against processor writes. A lost
+scrub write-back delays the repair of that word to the next scrub pass, so the scrub
+bound above can be missed. A lost rebuild write-back fails the pass.
+
+Every channel counts its own lost write-backs, scrub and rebuild together, one per word,
+in a 16-bit saturating counter. The counter is cleared by a core reset, by the restart
+and by the clear command. It travels in the ``wb_lost`` nibbles of the health word and
+becomes the agreed ``WB_LOST`` registers, whose timing is given in :doc:`interface`, so
+software sees a missed scrub bound in every channel on the same cluster cycle.
 
 Resets
 ------
