@@ -55,6 +55,7 @@ module ldr_fault
     logic [ChanW-1:0]    rb_target;
     logic                rb_await;         // the pass is done, decide at the next edge
     logic                rb_failed;
+    logic                rb_lost;          // the failed pass lost a write-back
     logic                ev_restart;
     logic                ev_exclude;
     logic                ev_include;
@@ -74,11 +75,13 @@ module ldr_fault
     logic                                    any_started;
     logic [CountW-1:0]                       locked_count;
     chan_mask_t                              rb_error;
+    chan_mask_t                              rb_lost;
     logic [NumChannels-1:0][NumChannels-1:0] accused_by;    // [d][c]: c accuses d
     logic [NumChannels-1:0][NumChannels-1:0] same_cmd;
     chan_mask_t                              cmd_live;
     logic                                    join_ok;
     chan_mask_t                              join_mask;
+    logic                                    joining;       // some channel adopts at this edge
     chan_mask_t                              mask_differs;
   } digest_t;
 
@@ -153,6 +156,7 @@ module ldr_fault
       dig_d.adopted[c] = rec_health_q[c].adopted;
       dig_d.locked[c] = rec_health_q[c].locked;
       dig_d.rb_error[c] = rec_health_q[c].rebuild_error;
+      dig_d.rb_lost[c] = rec_health_q[c].rebuild_lost;
       dig_d.cmd_live[c] = rec_cmd_q[c].op != CmdNone;
       dig_d.mask_differs[c] = rec_health_q[c].adopted & (rec_health_q[c].exclude != pol_q.exclude);
       for (int d = 0; d < NumChannels; d++) begin
@@ -164,17 +168,33 @@ module ldr_fault
                           rec_health_q[1].started, rec_health_q[0].started};
     dig_d.locked_count = count_ones(dig_d.locked);
 
-    // Late join: the lowest channel of two others that are started, adopted, agree on the
-    // mask and run no pass.
-    for (int c = NumChannels - 1; c >= 0; c--) begin
-      for (int d = 0; d < NumChannels; d++) begin
-        if (c != d && ChanW'(c) != channel_id_i && ChanW'(d) != channel_id_i &&
-            rec_health_q[c].started && rec_health_q[c].adopted && !rec_health_q[c].rebuild_active &&
-            rec_health_q[d].started && rec_health_q[d].adopted && !rec_health_q[d].rebuild_active &&
-            rec_health_q[c].exclude == rec_health_q[d].exclude) begin
-          dig_d.join_ok   = 1'b1;
-          dig_d.join_mask = rec_health_q[c].exclude;
+    // Late join of channel j: the lowest channel of two others that are started, adopted,
+    // agree on the mask and run no pass. Every channel works this out for all four, so
+    // each one knows when any channel adopts.
+    for (int j = 0; j < NumChannels; j++) begin
+      logic       join_ok;
+      chan_mask_t join_mask;
+      join_ok   = 1'b0;
+      join_mask = '0;
+      for (int c = NumChannels - 1; c >= 0; c--) begin
+        for (int d = 0; d < NumChannels; d++) begin
+          if (c != d && c != j && d != j &&
+              rec_health_q[c].started && rec_health_q[c].adopted &&
+              !rec_health_q[c].rebuild_active &&
+              rec_health_q[d].started && rec_health_q[d].adopted &&
+              !rec_health_q[d].rebuild_active &&
+              rec_health_q[c].exclude == rec_health_q[d].exclude) begin
+            join_ok   = 1'b1;
+            join_mask = rec_health_q[c].exclude;
+          end
         end
+      end
+      if (ChanW'(j) == channel_id_i) begin
+        dig_d.join_ok   = join_ok;
+        dig_d.join_mask = join_mask;
+      end
+      if (join_ok && rec_health_q[j].locked && !rec_health_q[j].adopted) begin
+        dig_d.joining = 1'b1;
       end
     end
   end
@@ -256,7 +276,10 @@ module ldr_fault
         found_word = rec_cmd_q[c];
       end
     end
-    wait_count = (found_word == pol_q.wait_word) ? inc_sat(pol_q.wait_count) : 8'd1;
+    // A joiner cannot know how long its peers have counted, so every channel starts the
+    // count again at the edge where any channel adopts.
+    wait_count = (found_word == pol_q.wait_word && !dig_q.joining) ? inc_sat(pol_q.wait_count) :
+        8'd1;
     pol_d.wait_word = found ? found_word : '0;
     pol_d.wait_count = found ? wait_count : '0;
 
@@ -287,6 +310,7 @@ module ldr_fault
           pol_d.hold = 1'b1;
           pol_d.hold_left = HoldW'(RestartHoldFrames);
           pol_d.rb_failed = 1'b0;
+          pol_d.rb_lost = 1'b0;
           pol_d.clear = 1'b1;
         end
         CmdReintegrate: begin
@@ -333,8 +357,10 @@ module ldr_fault
         mask[pol_q.rb_target] = 1'b0;
         pol_d.ev_include = 1'b1;
         pol_d.rb_failed = 1'b0;
+        pol_d.rb_lost = 1'b0;
       end else begin
         pol_d.rb_failed = 1'b1;
+        pol_d.rb_lost   = (member & dig_q.rb_lost) != '0;
       end
     end
 
@@ -461,8 +487,8 @@ module ldr_fault
 
   // Link errors count only once the channel holds the agreed state, so the start-up of the
   // links, while peers are still unlocked, accuses nobody.
-  logic [NumLinks-1:0] link_errors;
-  logic [NumLinks-1:0] link_missing;
+  logic [   NumLinks-1:0] link_errors;
+  logic [   NumLinks-1:0] link_missing;
 
   assign link_errors  = {link_stat2.crc_error, link_stat1.crc_error, link_stat0.crc_error};
   assign link_missing = {link_stat2.missing, link_stat1.missing, link_stat0.missing};
@@ -501,10 +527,50 @@ module ldr_fault
       .req_valid_o       (res_expected)
   );
 
+  // LOST WRITE-BACKS
+  // The count is sampled at the edge before every frame n with n mod 4 = 0 and sent as one
+  // nibble a frame in frames n to n + 3. The sample takes the count of the edge cycle
+  // itself, and the clear of a restart edge, so no loss falls between two samples.
+  localparam int unsigned NibbleIndexW = $clog2(WbLostFrames);
+
+  logic [ErrCountW-1:0] wb_lost_q;
+  logic [ErrCountW-1:0] wb_lost_d;
+  logic [  ErrCountW:0] wb_lost_sum;
+  logic [ErrCountW-1:0] wb_sent_q;
+  logic                 wb_clear;
+  logic                 wb_sample;
+
+  assign wb_clear = edge_load & pol_next_q.clear;
+  assign wb_sample = edge_load & (tbase.frame[NibbleIndexW-1:0] == '1);
+  assign wb_lost_sum = {1'b0, wb_lost_q} + (ErrCountW + 1)'(rebuild.wb_lost);
+
+  always_comb begin
+    if (wb_clear) begin
+      wb_lost_d = '0;
+    end else if (wb_lost_sum[ErrCountW]) begin
+      wb_lost_d = '1;
+    end else begin
+      wb_lost_d = wb_lost_sum[ErrCountW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wb_lost_q <= '0;
+      wb_sent_q <= '0;
+    end else begin
+      wb_lost_q <= wb_lost_d;
+      if (wb_sample || wb_clear) begin
+        wb_sent_q <= wb_sample ? wb_lost_d : '0;
+      end
+    end
+  end
+
   // HEALTH WORD AND COMMAND
   always_comb begin
     own.health = '0;
     own.health.exclude = pol_q.exclude;
+    own.health.rebuild_lost = rebuild.lost;
     own.health.erasure = |pol_q.exclude;
     own.health.accuse = count_accuse | mask_accuse_q;
     own.health.locked = settled_q;
@@ -515,6 +581,7 @@ module ldr_fault
     own.health.rebuild_error = rebuild.error;
     own.health.cluster_hold = pol_q.hold;
     own.health.rebuild_progress = progress_q;
+    own.health.wb_lost = wb_sent_q[WbLostNibbleW*tbase.frame[NibbleIndexW-1:0]+:WbLostNibbleW];
   end
 
   assign own.command = cmd_busy_q ? cmd_q : '0;
@@ -527,6 +594,7 @@ module ldr_fault
   assign fstat.rebuild_target = pol_q.rb_target;
   assign fstat.rebuild_progress = progress_q;
   assign fstat.rebuild_failed = pol_q.rb_failed;
+  assign fstat.rebuild_wb_lost = pol_q.rb_lost;
   assign fstat.cmd_busy = cmd_busy_q;
   assign fstat.cmd_seq = cmd_seq_q;
   assign fstat.cmd_failed = cmd_failed_q;

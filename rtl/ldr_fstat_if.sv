@@ -10,6 +10,7 @@ interface ldr_fstat_if;
   logic [ChanW-1:0]       rebuild_target;
   logic [7:0]             rebuild_progress;
   logic                   rebuild_failed;  // last pass ended with an uncorrectable word
+  logic                   rebuild_wb_lost;  // last pass failed on a lost write-back
   logic                   cmd_busy;  // local command word not yet executed or expired
   logic [7:0]             cmd_seq;  // seq of the last command executed or expired
   logic                   cmd_failed;  // that command expired without a majority
@@ -30,6 +31,7 @@ interface ldr_fstat_if;
       output rebuild_target,
       output rebuild_progress,
       output rebuild_failed,
+      output rebuild_wb_lost,
       output cmd_busy,
       output cmd_seq,
       output cmd_failed,
@@ -49,6 +51,7 @@ interface ldr_fstat_if;
       input rebuild_target,
       input rebuild_progress,
       input rebuild_failed,
+      input rebuild_wb_lost,
       input cmd_busy,
       input cmd_seq,
       input cmd_failed,

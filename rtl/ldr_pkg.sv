@@ -132,6 +132,8 @@ package ldr_pkg;
   localparam int unsigned ReportSlices = 16;  // report slice of frame n is n mod ReportSlices
   localparam int unsigned ReportIndexW = $clog2(ReportSlices);
   localparam int unsigned ErrCountW = 16;  // saturating error counters
+  localparam int unsigned WbLostNibbleW = 4;  // health-word share of the lost write-back count
+  localparam int unsigned WbLostFrames = ErrCountW / WbLostNibbleW;  // frames per sent count
   localparam int unsigned RestartHoldFrames = ReportSlices + 2;
 
   typedef enum logic [3:0] {
@@ -159,7 +161,7 @@ package ldr_pkg;
 
   // health status, record word 6
   typedef struct packed {
-    logic [3:0]             spare;  // zero
+    logic [3:0]             wb_lost;  // nibble frame mod 4 of the lost write-back count
     logic [7:0]             rebuild_progress;  // rebuild pointer, top 8 bits
     logic                   cluster_hold;  // cluster reset held by restart or late join
     logic                   rebuild_error;  // uncorrectable word in the current or last pass
@@ -170,7 +172,8 @@ package ldr_pkg;
     logic                   locked;  // frame clock running
     logic [NumChannels-1:0] accuse;
     logic                   erasure;  // decoder mode, any channel excluded
-    logic [2:0]             spare_mode;  // zero
+    logic [1:0]             spare_mode;  // zero
+    logic                   rebuild_lost;  // rebuild write-back lost in the current or last pass
     logic [NumChannels-1:0] exclude;
   } health_t;
 

@@ -7,8 +7,28 @@ interface ldr_rebuild_if;
   logic             busy;  // from start until done
   logic             done;  // one active cycle, every result of the pass is in
   logic             error;  // an uncorrectable word in the pass, cleared by start
-  logic [7:0]       progress;  // pass pointer, top 8 bits
+  logic [      7:0] progress;  // pass pointer, top 8 bits
+  logic             lost;  // a rebuild write-back of the pass was lost, cleared by start
+  logic [      2:0] wb_lost;  // scrub and rebuild write-backs lost in this cycle
 
-  modport fault(output start, output target, input busy, input done, input error, input progress);
-  modport scrub(input start, input target, output busy, output done, output error, output progress);
+  modport fault(
+      output start,
+      output target,
+      input busy,
+      input done,
+      input error,
+      input progress,
+      input lost,
+      input wb_lost
+  );
+  modport scrub(
+      input start,
+      input target,
+      output busy,
+      output done,
+      output error,
+      output progress,
+      output lost,
+      output wb_lost
+  );
 endinterface

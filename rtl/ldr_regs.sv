@@ -19,7 +19,7 @@ module ldr_regs
 );
 
   localparam int unsigned LastSlot = FrameCycles - 2;
-  localparam int unsigned IrqStatusW = IrqW + 4;
+  localparam int unsigned IrqStatusW = IrqW + 5;
   localparam int unsigned SubW = $clog2(NumChannels * ReportSlices);
   localparam logic [ApbDataW-1:0] IdValue = 32'h4c44_5243;
   localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0000;
@@ -47,6 +47,7 @@ module ldr_regs
   localparam addr_t AddrRebuildStatus = 12'h104;
   localparam addr_t AddrFrame = 12'h108;
   localparam addr_t AddrDropCount = 12'h110;  // one word per source
+  localparam addr_t AddrWbLost = 12'h120;  // one word per channel
   localparam addr_t AddrHealth = 12'h140;  // one word per channel
   localparam addr_t AddrReport = 12'h400;  // 16 slices per channel
 
@@ -69,6 +70,7 @@ module ldr_regs
     RegRebuildStatus,
     RegFrame,
     RegDropCount,
+    RegWbLost,
     RegHealth,
     RegReport
   } reg_e;
@@ -122,6 +124,9 @@ module ldr_regs
     end else if (addr >= AddrDropCount && addr < AddrDropCount + addr_t'(4 * NumChannels)) begin
       result.reg_id = RegDropCount;
       result.sub = sub_t'(addr[2+:ChanW]);
+    end else if (addr >= AddrWbLost && addr < AddrWbLost + addr_t'(4 * NumChannels)) begin
+      result.reg_id = RegWbLost;
+      result.sub = sub_t'(addr[2+:ChanW]);
     end else begin
       unique case (addr)
         AddrId: result.reg_id = RegId;
@@ -164,6 +169,7 @@ module ldr_regs
   logic          access;
   logic          live;
   logic          respond;
+  logic          ready;
   logic          write_ok;
   decode_t       decoded;
   logic          bad_write;
@@ -171,6 +177,7 @@ module ldr_regs
   assign access = apb.psel & apb.penable;
   assign live = tbase.active & fstat.cluster_run & ~fstat.restart;
   assign respond = live & access & (stage_q == AccessRespond);
+  assign ready = live & (stage_q == AccessRespond);
   assign write_ok = respond & write_q & ~error_q;
 
   assign decoded = decode(apb.paddr);
@@ -283,9 +290,69 @@ module ldr_regs
     end
   end
 
-  // A pulse that would land on the restart cycle is dropped with the rest of the command state.
-  assign regcfg.cmd_write = cmd_write_q & ~fstat.restart;
+  // The pulse waits through slack cycles for the next slot. A pulse that lands on the restart
+  // cycle is dropped with the rest of the command state.
+  assign regcfg.cmd_write = cmd_write_q & tbase.active & ~fstat.restart;
   assign regcfg.cmd_word  = cmd_q;
+
+  // LOST WRITE-BACK COPIES
+  // Each channel sends its count as one nibble a frame, low nibble in frames n mod 4 = 0.
+  // A count is taken only when all four nibbles arrived in order, so a channel that starts
+  // receiving in the middle of a group shows nothing rather than a torn value.
+  localparam int unsigned NibbleIndexW = $clog2(WbLostFrames);
+
+  typedef logic [NibbleIndexW-1:0] nibble_index_t;
+
+  localparam int unsigned PartW = ErrCountW - WbLostNibbleW;
+
+  logic          [NumChannels-1:0][ErrCountW-1:0] wb_lost_q;
+  logic          [NumChannels-1:0][    PartW-1:0] wb_part_q;  // nibbles 0 to 2 of the group
+  nibble_index_t                                  wb_have_q;  // nibbles of the group so far
+  logic                                           wb_rose_q;  // a count rose, event at slot 0
+  logic          [NumChannels-1:0][ErrCountW-1:0] wb_count;
+  logic                                           wb_rose;
+  nibble_index_t                                  nibble;
+
+  assign nibble = tbase.frame[NibbleIndexW-1:0];
+
+  always_comb begin
+    wb_rose = 1'b0;
+    for (int c = 0; c < NumChannels; c++) begin
+      wb_count[c] = {agree.rec[c].health.wb_lost, wb_part_q[c]};
+      if (wb_count[c] > wb_lost_q[c]) begin
+        wb_rose = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (tbase.active && fstat.restart)) begin
+      wb_lost_q <= '0;
+      wb_part_q <= '0;
+      wb_have_q <= '0;
+      wb_rose_q <= 1'b0;
+    end else if (tbase.active) begin
+      if (tbase.frame_edge) begin
+        wb_rose_q <= 1'b0;
+      end
+      if (agree.valid) begin
+        if (nibble == '1) begin
+          if (wb_have_q == '1) begin
+            wb_lost_q <= wb_count;
+            wb_rose_q <= wb_rose;
+          end
+          wb_have_q <= '0;
+        end else if (nibble == '0 || nibble == wb_have_q) begin
+          wb_have_q <= nibble + 1'b1;
+          for (int c = 0; c < NumChannels; c++) begin
+            wb_part_q[c][WbLostNibbleW*nibble+:WbLostNibbleW] <= agree.rec[c].health.wb_lost;
+          end
+        end else begin
+          wb_have_q <= '0;
+        end
+      end
+    end
+  end
 
   // INTERRUPTS
   irq_bits_t irq_status_q;
@@ -306,6 +373,7 @@ module ldr_regs
   end
 
   assign irq_set = {
+    wb_rose_q & tbase.frame_edge,
     fstat.ev_cmd_done,
     fstat.ev_rebuild_done,
     fstat.ev_include,
@@ -399,11 +467,13 @@ module ldr_regs
       RegRebuildStatus: begin
         rdata[0] = fstat.rebuild_active;
         rdata[1] = fstat.rebuild_failed;
+        rdata[2] = fstat.rebuild_wb_lost;
         rdata[5:4] = fstat.rebuild_target;
         rdata[15:8] = fstat.rebuild_progress;
       end
       RegFrame: rdata[FrameNumW-1:0] = tbase.frame;
       RegDropCount: rdata[ErrCountW-1:0] = sstat.drop_count[sub_q[ChanW-1:0]];
+      RegWbLost: rdata[ErrCountW-1:0] = wb_lost_q[sub_q[ChanW-1:0]];
       RegHealth: rdata = health_q[sub_q[ChanW-1:0]];
       RegReport: rdata = report_q[sub_q[SubW-1:ReportIndexW]][sub_q[ReportIndexW-1:0]];
       default: rdata = '0;
@@ -420,8 +490,10 @@ module ldr_regs
 
   // APB RESPONSE
   // PREADY is gated by the reset itself, so it is low from the first reset cycle.
-  assign apb.pready  = rst_ni & respond;
-  assign apb.pslverr = rst_ni & respond & error_q;
+  // PSEL and PENABLE are not in this path. They held the sequence through decode and read,
+  // and the APB master must keep them up until PREADY.
+  assign apb.pready  = rst_ni & ready;
+  assign apb.pslverr = rst_ni & ready & error_q;
   assign apb.prdata  = rdata_q;
 
   // Every readable value is agreed, so the channel number and the other time-base and
@@ -429,7 +501,6 @@ module ldr_regs
   logic unused_inputs;
   assign unused_inputs = ^{
     channel_id_i,
-    tbase.frame_edge,
     tbase.running,
     tbase.started,
     tbase.tx_ctrl,

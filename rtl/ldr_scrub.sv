@@ -90,6 +90,7 @@ module ldr_scrub
   logic  start;
   logic  rebuild_fire;
   logic  error_q;
+  logic  lost_q;
   logic  done_q;
 
   assign start = tbase.active && ctl.start;
@@ -118,17 +119,17 @@ module ldr_scrub
   end
 
   // RESULTS AND WRITE-BACKS
-  logic  scrub_match;
-  logic  scrub_match_uncorr;
-  logic  scrub_match_last;
-  logic  scrub_match_pass;
-  logic  rebuild_match_pass;
-  logic  pass_match;
-  logic  scrub_lost;
-  logic  rebuild_match;
-  logic  rebuild_match_uncorr;
-  logic  rebuild_match_last;
-  logic  rebuild_lost;
+  logic scrub_match;
+  logic scrub_match_uncorr;
+  logic scrub_match_last;
+  logic scrub_match_pass;
+  logic rebuild_match_pass;
+  logic pass_match;
+  logic [1:0] scrub_lost;
+  logic rebuild_match;
+  logic rebuild_match_uncorr;
+  logic rebuild_match_last;
+  logic [1:0] rebuild_lost;
   word_t scrub_wr_addr;
   word_t rebuild_wr_addr;
 
@@ -213,18 +214,23 @@ module ldr_scrub
     if (!rst_ni) begin
       busy_q  <= 1'b0;
       error_q <= 1'b0;
+      lost_q  <= 1'b0;
       done_q  <= 1'b0;
     end else if (tbase.active) begin
       done_q <= busy_q && !start && pass_match && rebuild_match_last;
       if (start) begin
         busy_q  <= 1'b1;
         error_q <= 1'b0;
+        lost_q  <= 1'b0;
       end else begin
         if (done_q) begin
           busy_q <= 1'b0;
         end
-        if ((pass_match && rebuild_match_uncorr) || rebuild_lost) begin
+        if ((pass_match && rebuild_match_uncorr) || rebuild_lost != '0) begin
           error_q <= 1'b1;
+        end
+        if (rebuild_lost != '0) begin
+          lost_q <= 1'b1;
         end
       end
     end
@@ -233,6 +239,8 @@ module ldr_scrub
   assign ctl.busy = busy_q;
   assign ctl.done = done_q && tbase.active;
   assign ctl.error = error_q;
+  assign ctl.lost = lost_q;
+  assign ctl.wb_lost = 3'(scrub_lost) + 3'(rebuild_lost);
   assign ctl.progress = ProgressW'({pointer_q, ProgressW'(0)} >> WordsLog2);
 
   // UNUSED INPUTS
@@ -244,7 +252,6 @@ module ldr_scrub
           scrub_match_uncorr,
           scrub_match_last,
           scrub_match_pass,
-          scrub_lost,
           sched.ar_kind,
           tbase.slot,
           tbase.frame_edge,

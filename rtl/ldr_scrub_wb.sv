@@ -40,7 +40,7 @@ module ldr_scrub_wb
     output logic [   ShareW-1:0] wr_share_o,
     output logic [   StampW-1:0] wr_stamp_o,
 
-    output logic lost_o  // a clean result whose write-back cannot be placed
+    output logic [1:0] lost_o  // clean results whose write-back is lost this cycle
 );
 
   localparam int unsigned FlightW = $clog2(FlightSlots);
@@ -191,15 +191,18 @@ module ldr_scrub_wb
   end
 
   assign wr_valid_o = rst_ni && (queue_count_q != '0);
-  assign wr_addr_o = queue_addr_q[queue_rd_q];
+  assign wr_addr_o  = queue_addr_q[queue_rd_q];
   assign wr_share_o = queue_share_q[queue_rd_q];
   assign wr_stamp_o = queue_stamp_q[queue_rd_q];
 
   // LOST WRITE-BACKS
   // A full queue, a push past the drop window or a read with no result leaves the word
-  // unrepaired, which the rebuild pass must report.
+  // unrepaired. An overdue read and a lost push are two words and can meet in one cycle.
+  logic lost_push;
+
   assign queue_age = rd_stamp_i - queue_stamp_q[queue_rd_q];
-  assign lost_o = expire || (active_i && keep_q && queue_full && !queue_pop) ||
+  assign lost_push = (active_i && keep_q && queue_full && !queue_pop) ||
       (queue_pop && (queue_age >= StampW'(WindowSlots)));
+  assign lost_o = 2'(expire) + 2'(lost_push);
 
 endmodule

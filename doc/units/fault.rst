@@ -48,7 +48,8 @@ depends on it.
      - agreed state and events
    * - ``rebuild``
      - ``ldr_rebuild_if.fault``
-     - pass start and target out, ``done``, ``error``, ``progress`` in
+     - pass start and target out, ``done``, ``error``, ``lost``, ``progress`` and the
+       lost write-back count ``wb_lost`` in
 
 Frame edges
 -----------
@@ -133,6 +134,13 @@ consecutive frames in which that same word had the majority, and the word execut
 edge where the count reaches ``cmd_watchdog``. Only a channel that is adopted, or adopts
 at this edge, executes.
 
+A joiner cannot know how long its peers have counted, so the count starts again in every
+channel at an edge where any channel adopts. The digest works out the late-join test for
+each of the four channels from the records, not just for this one, and ``joining`` is set
+when a channel that shows ``locked`` and not ``adopted`` passes it. At such an edge a
+majority word counts 1, in the joiner and in its peers alike. A word whose count was
+restarted often expires before it executes, which software sees as a failed command.
+
 .. list-table::
    :header-rows: 1
 
@@ -177,7 +185,9 @@ A reintegrate command starts a pass. ``rebuild_active`` holds from that edge to 
 decision, and ``rebuild.start`` pulses in slot 0 with ``rebuild.target``. A
 ``rebuild.done`` pulse marks the pass done, and the decision is taken at the edge after
 the following frame. The target is included when no channel of ``E`` shows
-``rebuild_error`` in that frame's records, and ``rebuild_failed`` is set otherwise. Both
+``rebuild_error`` in that frame's records, and ``rebuild_failed`` is set otherwise. A
+failed decision also sets ``rebuild_wb_lost`` when a channel of ``E`` shows
+``rebuild_lost``. Both bits are cleared by a successful decision and by a restart. Both
 outcomes raise ``ev_rebuild_done``. A decision edge without a delivery is deferred.
 ``rebuild_progress`` is ``rebuild.progress`` loaded at every edge.
 
@@ -195,9 +205,15 @@ Health word and command
 
 ``own.health`` carries ``exclude``, ``erasure`` (any channel excluded), ``accuse``,
 ``locked``, ``started``, ``adopted``, ``rebuild_active``, ``rebuild_target``,
-``rebuild_error`` (``rebuild.error``), ``cluster_hold`` and ``rebuild_progress``. The
-other bits are zero. ``own.command`` is the local word while it is busy and zero
-otherwise.
+``rebuild_error`` (``rebuild.error``), ``rebuild_lost`` (``rebuild.lost``),
+``cluster_hold``, ``rebuild_progress`` and the ``wb_lost`` nibble. Bits 6..5 are zero.
+``own.command`` is the local word while it is busy and zero otherwise.
+
+The lost write-back counter adds ``rebuild.wb_lost`` (0 to 4 a cycle) and saturates at
+16 bits. It is sampled at the edge before every frame ``n`` with ``n mod 4 = 0``, and
+nibble ``n mod 4`` of the sample goes into the health word of frame ``n``. The sample
+takes the count of the edge cycle itself, so no loss falls between two samples. A clear
+or restart edge clears the counter and the sample, and a sample at such an edge is zero.
 
 Local counters and report
 -------------------------
@@ -237,7 +253,8 @@ Assertions
    * - ``a_events``
      - every event and ``rebuild.start`` only with ``tbase.frame_edge``
    * - ``a_edge``
-     - the agreed state changes only after an edge load, a reset or a cycle not locked
+     - the agreed state, ``rebuild_wb_lost`` included, changes only after an edge load, a
+       reset or a cycle not locked
    * - ``a_run``
      - ``cluster_run`` only when adopted, not held and locked in the previous cycle
    * - ``a_joined``
@@ -264,8 +281,12 @@ exclude, a majority include after the command watchdog, a majority clear, an exp
 command, exclusion of a liar whose mask differs, a liar's command that does not count
 once excluded, a liar shown unadopted that is left out of ``E``, a rebuild that reads an
 uncorrectable word and one that includes, one accuser and then two, a late join after a
-core reset with the restart that releases it, a channel whose frame clock stops, and the
-start of three with the start watchdog cleared by a lost record. The fourth channel then
+core reset with the restart that releases it, a channel whose frame clock stops, a channel
+that stops during a majority exclude and adopts two frames later, and the start of three
+with the start watchdog cleared by a lost record. A rebuild whose channel 0 loses a
+write-back must fail with ``rebuild_wb_lost`` set. Random lost write-backs feed every
+channel's counter, and the model checks the nibble of every health word. Every cycle,
+every two adopted channels must hold the same mask. The fourth channel then
 locks while two records are lost, must not join on the one started channel it sees, and
 joins in the next frame.
 

@@ -3,7 +3,8 @@ Register file (ldr_regs)
 
 ``ldr_regs`` is the APB4 target of the channel. It holds the configuration that software
 writes, commits it to the datapath at frame edges, passes command words to the command
-phase, and keeps copies of the agreed health words and report slices. Every value it can
+phase, and keeps copies of the agreed health words, report slices and lost write-back
+counts. Every value it can
 return is agreed or lockstep-identical, so the four channels answer every read with the
 same data on the same cluster cycle. The register map and the bus timing are given in
 :doc:`../interface`, and the C header ``sw/ldr_regs.h`` is generated from the same table.
@@ -22,7 +23,7 @@ through slack cycles. ``channel_id_i`` is not used, because nothing local may be
      - core clock, synchronous reset, channel strap (unused)
    * - ``tbase``
      - ``ldr_time_if.dst``
-     - ``active``, ``slot``, ``frame``
+     - ``active``, ``slot``, ``frame``, ``frame_edge``
    * - ``apb``
      - ``ldr_apb_if.target``
      - APB4 from the cluster
@@ -55,9 +56,12 @@ A transfer steps through three active cycles of its access phase:
 
 The stage counter returns to decode whenever PSEL or PENABLE is low, the cluster is in
 reset (``fstat.cluster_run`` low) or ``fstat.restart`` is high, so an access cut off by
-the cluster reset never completes. PREADY is the AND of the respond stage, PSEL, PENABLE,
+the cluster reset never completes. PREADY is the AND of the respond stage,
 ``tbase.active``, ``fstat.cluster_run``, not ``fstat.restart`` and ``rst_ni``, so it is
-low from the first cycle of a core reset. Two wait states keep the address decode and the
+low from the first cycle of a core reset. PSEL and PENABLE are left out of PREADY and
+PSLVERR, so no input port reaches them except ``rst_ni``. An APB master keeps both high
+until PREADY, and they held the stage counter through decode and read, so this changes
+no cycle. The write itself still needs PSEL and PENABLE in the respond cycle. Two wait states keep the address decode and the
 88-word read multiplexer in separate register stages at 480 MHz.
 
 Configuration and commands
@@ -73,8 +77,12 @@ Reset values are those of the register table. We chose 6 for ``REBUILD_RATE``, 1
 accusation threshold, a window of 2^4 frames and 4 frames for both watchdogs.
 
 A write to ``CMD`` stores the word with its reserved bits cleared and raises
-``regcfg.cmd_write`` in the next active cycle. If that cycle carries ``fstat.restart``
-the pulse is suppressed, because the restart clears the command state anyway.
+``regcfg.cmd_write`` in the next active cycle. The pulse is gated with ``tbase.active``,
+so after a write in the last slot it does not show in the slack cycles. If the active
+cycle carries ``fstat.restart`` the pulse is suppressed, because the restart clears the
+command state anyway. Without the gate, the fault policy took the word in a slack cycle
+before the restart and kept it, and only in channels that had a slack cycle at that
+edge.
 
 Interrupts and agreed copies
 ----------------------------
@@ -89,6 +97,15 @@ and ``irq_o`` is loaded from ``|(status & enable)`` in every active cycle.
 At ``agree.valid`` the four health words are copied, and the four report words go to
 slice ``tbase.frame mod 16`` of their channel. The copies hold 2,176 bits of flops.
 
+The ``wb_lost`` nibble of each health word is gathered in frames ``n`` to ``n + 3``
+(``n mod 4 = 0``) and ``WB_LOST[c]`` is loaded with the whole count at the delivery of
+frame ``n + 3``. A count is taken only when the four deliveries of its group came in
+order since the last reset or restart, so a channel that starts receiving within a
+group shows the old value rather than a torn one. When any loaded count is higher than
+the copy it replaces, ``IRQ_STATUS`` bit 12 is set at the next ``tbase.frame_edge``, the
+slot-0 cycle of the other fault events. ``REBUILD_STATUS`` bit 2 is
+``fstat.rebuild_wb_lost``.
+
 Verification
 ------------
 
@@ -98,7 +115,10 @@ fault state at frame edges, random events in slot 0 and random agreed requests. 
 master moves only after active cycles and abandons a transfer when the cluster reset is
 asserted. Its model of the map is written from the interface table. In every cycle it
 predicts PREADY, PSLVERR and the read data, and compares every committed field,
-``cmd_write``, ``cmd_word`` and ``irq_o``.
+``cmd_write`` (which must be low in every slack cycle), ``cmd_word`` and ``irq_o``. The
+random health words carry random ``wb_lost`` nibbles, and the model assembles the
+``WB_LOST`` copies and the bit-12 events from the rule of the interface page. The run
+fails unless at least four counts were loaded and two of them raised bit 12.
 
 The directed tests cover the reset values, read and write of every register, the
 PSLVERR cases (unmapped, unaligned, read-only, partial strobe, unprivileged) followed by
@@ -127,7 +147,8 @@ and unmapped accesses with random strobes and protection.
    * - ``make formal-regs``
      - bounded model check (smtbmc, yices) to depth 24 at 512 cycles on the harness
        ``ldr_regs_fv``, with every input free except an APB master that holds a selected
-       transfer steady and moves only after active cycles
+       transfer steady, keeps PENABLE high once raised and moves only after active
+       cycles
      - pass, bounded
 
 The checker ``rtl/chk/ldr_regs_chk.sv`` holds these properties, proved and simulated:
@@ -157,7 +178,7 @@ The checker ``rtl/chk/ldr_regs_chk.sv`` holds these properties, proved and simul
    * - ``a_hold``
      - no register moves in a slack cycle
    * - ``a_cmd_pulse``
-     - no command pulse in the restart cycle
+     - a command pulse only in an active cycle, and never in the restart cycle
 
 Not covered: the unit was not run inside ``ldr_top`` with the real exchange and fault
 policy, so the timing of ``sstat.irq_agreed`` and ``fstat.cluster_run`` around a restart

@@ -105,6 +105,10 @@ while no pass runs, are not used.
    * - ``ctl.progress``
      - top 8 bits of the pointer (the pointer shifted up when ``WordsLog2 < 8``), so
        ``0xFF`` once every word is requested
+   * - ``ctl.lost``
+     - set by a lost rebuild write-back, cleared by ``start``, like ``ctl.error``
+   * - ``ctl.wb_lost``
+     - scrub and rebuild write-backs lost in this cycle, 0 to 4
 
 A ``start`` while a pass runs restarts the pass. Results of reads that the old pass
 left in flight still get their write-backs, but they count neither for ``done`` nor for
@@ -133,9 +137,14 @@ nothing.
 Reads never wait for write-backs. A write-back is lost when the queue is full at the
 time its result arrives, or when it is pushed 64 or more slots after its read, where
 the share array drops it. The first case needs ``wr_ready`` low for about 16 slots in a
-row. A lost rebuild write-back sets ``ctl.error``, because the target share of that
-word stays stale. A lost scrub write-back only delays a repair to the next pass. The
-checker asserts that neither happens in any test.
+row. A lost rebuild write-back sets ``ctl.error`` and ``ctl.lost``, because the target
+share of that word stays stale. A lost scrub write-back only delays a repair to the next
+pass, so the scrub bound can be missed.
+
+Each requester reports its losses of a cycle as a count (``lost_o``, 0 to 2), because an
+overdue read and a lost push are two different words and can meet in one cycle. The two
+counts are added on ``ctl.wb_lost`` for the fault policy, which keeps the agreed
+``WB_LOST`` count.
 
 Stale write-backs are the share array's concern. It drops a write-back when a
 processor write to the same word was pushed in any slot from the read's request slot
@@ -175,8 +184,9 @@ of reads and clean results per requester and its own pass pointer.
      - no read waits more than 29 slots for its result
    * - ``a_reset_quiet``
      - no read or write in reset
-   * - ``a_no_loss`` (simulation)
-     - no write-back is lost
+   * - ``a_lost_count``
+     - the loss count of each requester equals its clean results that met a full queue
+       plus its pushes 64 or more slots after their read
    * - ``a_flight_room``, ``a_wb_hold``, ``a_done_pulse``, ``a_start_clears`` (simulation)
      - room in the read lists, a write held while ``wr_ready`` is low, ``done`` one
        active cycle long, ``busy`` set and ``error`` clear after ``start``
@@ -208,12 +218,19 @@ The testbench checks, against its own model:
   in every active cycle;
 * at the end, every word of the array against a model that applies processor writes and
   the share array's drop rule, so a correction that was lost or a stale write-back that
-  was kept shows up as a wrong share.
+  was kept shows up as a wrong share;
+* the lost write-backs: a clean result skipped by the pushes, or pushed 64 slots or more
+  after its read, is lost in the model, and the sum of ``ctl.wb_lost`` must have
+  reached the model's count at every push and equal it at the end. After each pass the
+  testbench checks ``ctl.lost`` against the rebuild losses of that pass.
 
 The run goes through a coverage measurement without traffic, scrubbing under traffic at
-each ``scrub_period``, scrubbing switched off and on, and three rebuild passes at
-different rates: one under traffic, one with six uncorrectable words that must end with
-``error`` set, and a clean one. It fails unless write-backs were kept, dropped by a
+each ``scrub_period``, scrubbing switched off and on, and four rebuild passes at
+different rates: one under traffic, one under a jam, one with six uncorrectable words
+that must end with ``error`` set, and a clean one. The jam reads bank 0 in every
+processor slot and writes bank 0 as fast as the share array takes it, so its write queue
+stays full and both requesters lose write-backs. The jammed pass must end with
+``error`` and ``lost`` set. It fails unless write-backs were kept, dropped by a
 processor write, corrected local shares and uncorrectable words were all seen.
 
 .. list-table::
@@ -268,8 +285,7 @@ kinds, active cycles, ``start``, the frame number, the scrub settings, the resul
 and status and ``wr_ready`` on both ports are free. Transmit slots count up by one per
 active cycle, scrub kinds come only on scrub block positions, and every share slot
 returns a result of its own kind and slot three active cycles later. The properties are
-the single-expression forms above, except ``a_no_loss``, which free ``wr_ready`` can
-break and which is left to simulation.
+the single-expression forms above.
 
 The bound is 14 cycles from reset (abc bmc3, under two minutes). It holds a start, a
 whole pass of four reads, their results, the ``done`` cycle and a second ``start``, and

@@ -31,6 +31,7 @@ module ldr_fault_fv
     input logic                        rebuild_done_i,
     input logic                        rebuild_error_i,
     input logic      [            7:0] rebuild_progress_i,
+    input logic                        rebuild_lost_i,
 
     // LOCAL, ONE SET PER INSTANCE
     input logic       [1:0]                                  res_valid_i,
@@ -41,10 +42,11 @@ module ldr_fault_fv
     input logic       [1:0][    NumLinks-1:0][WordAddrW-1:0] rd_addr_i,
     input logic       [1:0][    NumLinks-1:0]                crc_error_i,
     input logic       [1:0][    NumLinks-1:0]                missing_i,
-    input logic       [1:0][    NumLinks-1:0]                agree_lost_i
+    input logic       [1:0][    NumLinks-1:0]                agree_lost_i,
+    input logic       [1:0][           2:0]                  wb_lost_i
 );
 
-  localparam int unsigned StatusW = NumChannels + 1 + 1 + 1 + ChanW + 8 + 1 + 1 + 8 + 1 + 2
+  localparam int unsigned StatusW = NumChannels + 1 + 1 + 1 + ChanW + 8 + 1 + 1 + 1 + 8 + 1 + 2
       + 5 + 1 + ChanW;
 
   logic [1:0][StatusW-1:0] status;
@@ -59,6 +61,7 @@ module ldr_fault_fv
     logic [      ChanW-1:0] rebuild_target_state;
     logic [            7:0] rebuild_progress;
     logic                   rebuild_failed;
+    logic                   rebuild_wb_lost;
     logic                   cmd_busy;
     logic [            7:0] cmd_seq;
     logic                   cmd_failed;
@@ -107,6 +110,8 @@ module ldr_fault_fv
         .rebuild_done_i        (rebuild_done_i),
         .rebuild_error_i       (rebuild_error_i),
         .rebuild_progress_i    (rebuild_progress_i),
+        .rebuild_lost_i        (rebuild_lost_i),
+        .wb_lost_i             (wb_lost_i[i]),
         .rebuild_start_o       (rebuild_start),
         .rebuild_target_o      (rebuild_target),
         .own_health_o          (),
@@ -119,6 +124,7 @@ module ldr_fault_fv
         .rebuild_target_state_o(rebuild_target_state),
         .rebuild_progress_o    (rebuild_progress),
         .rebuild_failed_o      (rebuild_failed),
+        .rebuild_wb_lost_o     (rebuild_wb_lost),
         .cmd_busy_o            (cmd_busy),
         .cmd_seq_o             (cmd_seq),
         .cmd_failed_o          (cmd_failed),
@@ -139,6 +145,7 @@ module ldr_fault_fv
       rebuild_target_state,
       rebuild_progress,
       rebuild_failed,
+      rebuild_wb_lost,
       cmd_busy,
       cmd_seq,
       cmd_failed,

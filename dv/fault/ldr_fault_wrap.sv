@@ -47,6 +47,8 @@ module ldr_fault_wrap
     input  logic             rebuild_done_i,
     input  logic             rebuild_error_i,
     input  logic [      7:0] rebuild_progress_i,
+    input  logic             rebuild_lost_i,
+    input  logic [      2:0] wb_lost_i,
     output logic             rebuild_start_o,
     output logic [ChanW-1:0] rebuild_target_o,
 
@@ -63,6 +65,7 @@ module ldr_fault_wrap
     output logic [      ChanW-1:0] rebuild_target_state_o,
     output logic [            7:0] rebuild_progress_o,
     output logic                   rebuild_failed_o,
+    output logic                   rebuild_wb_lost_o,
     output logic                   cmd_busy_o,
     output logic [            7:0] cmd_seq_o,
     output logic                   cmd_failed_o,
@@ -145,6 +148,8 @@ module ldr_fault_wrap
   assign rebuild.done = rebuild_done_i;
   assign rebuild.error = rebuild_error_i;
   assign rebuild.progress = rebuild_progress_i;
+  assign rebuild.lost = rebuild_lost_i;
+  assign rebuild.wb_lost = wb_lost_i;
 
   // write side of the monitored requesters, not read by the policy
   assign proc_mon.rd_stamp = '0;
@@ -214,6 +219,7 @@ module ldr_fault_wrap
   assign rebuild_target_state_o = fstat.rebuild_target;
   assign rebuild_progress_o = fstat.rebuild_progress;
   assign rebuild_failed_o = fstat.rebuild_failed;
+  assign rebuild_wb_lost_o = fstat.rebuild_wb_lost;
   assign cmd_busy_o = fstat.cmd_busy;
   assign cmd_seq_o = fstat.cmd_seq;
   assign cmd_failed_o = fstat.cmd_failed;

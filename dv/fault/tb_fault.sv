@@ -49,6 +49,8 @@ module tb_fault;
   logic [NumChannels-1:0] rb_done;
   logic [NumChannels-1:0] rb_error;
   logic [NumChannels-1:0][7:0] rb_progress;
+  logic [NumChannels-1:0] rb_lost;
+  logic [NumChannels-1:0][2:0] wb_lost;
 
   // DUT OUTPUTS
   health_t [NumChannels-1:0] o_health;
@@ -61,6 +63,7 @@ module tb_fault;
   logic [NumChannels-1:0][ChanW-1:0] o_rb_target;
   logic [NumChannels-1:0][7:0] o_rb_progress;
   logic [NumChannels-1:0] o_rb_failed;
+  logic [NumChannels-1:0] o_rb_wb_lost;
   logic [NumChannels-1:0] o_cmd_busy;
   logic [NumChannels-1:0][7:0] o_cmd_seq;
   logic [NumChannels-1:0] o_cmd_failed;
@@ -134,6 +137,8 @@ module tb_fault;
     assign rebuild.done = rb_done[i];
     assign rebuild.error = rb_error[i];
     assign rebuild.progress = rb_progress[i];
+    assign rebuild.lost = rb_lost[i];
+    assign rebuild.wb_lost = wb_lost[i];
 
     ldr_fault #(
         .FrameCycles(FrameCycles),
@@ -168,6 +173,7 @@ module tb_fault;
     assign o_rb_target[i] = fstat.rebuild_target;
     assign o_rb_progress[i] = fstat.rebuild_progress;
     assign o_rb_failed[i] = fstat.rebuild_failed;
+    assign o_rb_wb_lost[i] = fstat.rebuild_wb_lost;
     assign o_cmd_busy[i] = fstat.cmd_busy;
     assign o_cmd_seq[i] = fstat.cmd_seq;
     assign o_cmd_failed[i] = fstat.cmd_failed;
@@ -199,6 +205,7 @@ module tb_fault;
     int rb_target;
     bit rb_await;
     bit rb_failed;
+    bit rb_wb_lost;
     bit done_seen;
     bit [5:0] events;  // as o_events
     bit [3:0] mask_accuse;
@@ -221,6 +228,8 @@ module tb_fault;
     logic [31:0] cap_synd[4];
     int pass_uncorr;
     int scrub_passes;
+    int wb_lost;
+    logic [15:0] wb_sent;  // count sampled for the nibbles of the current group
     int window[NumChannels];
     bit reached_prev[NumChannels];
     bit [3:0] accuse_now;
@@ -247,6 +256,8 @@ module tb_fault;
   record_t frame_rec[NumChannels];
   int pass_frames;  // frames from rebuild start to done
   bit [3:0] pass_error;  // channels whose pass reads an uncorrectable word
+  bit [3:0] pass_lost;  // channels whose pass loses a write-back
+  int wb_rate;  // lost write-backs, per cent of cycles
   int pass_left[NumChannels];
   int checks;
   bit [3:0] cmd_req;
@@ -255,6 +266,7 @@ module tb_fault;
   // coverage of the scenarios
   int cov_start4, cov_start3, cov_wd_clear, cov_join, cov_unanimous, cov_majority, cov_expired;
   int cov_ignored, cov_accused, cov_restart, cov_incl_ok, cov_incl_fail, cov_reports, cov_drop;
+  int cov_count_restart, cov_pass_lost, cov_wb_nibbles;
 
   task automatic fail(string what);
     $fatal(1, "FAIL tb_fault_%0d cycle %0d frame %0d slot %0d: %s", FrameCycles, cycle, t_frame,
@@ -282,6 +294,7 @@ module tb_fault;
     bit join_ok;
     bit [3:0] join_mask;
     bit joining;
+    bit any_joining;
     bit start;
     bit acting;
     bit [3:0] mask;
@@ -312,6 +325,26 @@ module tb_fault;
       end
     end
     joining = !s.adopted && locked[i] && join_ok;
+
+    // any channel that adopts at this edge, as every channel sees it in the records
+    any_joining = 0;
+    for (int j = 0; j < NumChannels; j++) begin
+      bit ok;
+      ok = 0;
+      for (int c = 0; c < NumChannels; c++) begin
+        for (int d = 0; d < NumChannels; d++) begin
+          health_t hc, hd;
+          hc = s.rec_health[c];
+          hd = s.rec_health[d];
+          if (c != d && c != j && d != j && hc.started && hc.adopted && hd.started && hd.adopted
+              && !hc.rebuild_active && !hd.rebuild_active && hc.exclude == hd.exclude) begin
+            ok = 1;
+          end
+        end
+      end
+      if (ok && s.rec_health[j].locked && !s.rec_health[j].adopted) any_joining = 1;
+    end
+    if (any_joining) cov_count_restart++;
     start = !s.adopted && !any_started && locked[i] &&
         (count4(locked) == 4 || (count4(locked) == 3 && s.start_count >= int'(start_watchdog)));
     n.start_count = count4(locked) >= 3 ? (s.start_count == 255 ? 255 : s.start_count + 1) : 0;
@@ -351,7 +384,8 @@ module tb_fault;
       w = s.rec_cmd[best];
       votes = 0;
       for (int d = 0; d < NumChannels; d++) if (members[d] && s.rec_cmd[d] == w) votes++;
-      waited = (w == s.wait_word) ? (s.wait_count == 255 ? 255 : s.wait_count + 1) : 1;
+      waited = (w == s.wait_word && !any_joining) ? (s.wait_count == 255 ? 255 : s.wait_count + 1)
+          : 1;
       n.wait_word = w;
       n.wait_count = waited;
       if (acting && (votes == count4(members) || waited >= int'(cmd_watchdog))) begin
@@ -382,6 +416,7 @@ module tb_fault;
             n.hold = 1;
             n.hold_left = RestartHoldFrames;
             n.rb_failed = 0;
+            n.rb_wb_lost = 0;
           end
           CmdReintegrate: begin
             ok = mask[w.target] && !n.rb_active;
@@ -427,9 +462,12 @@ module tb_fault;
     // rebuild decision
     if (acting && s.rb_await && s.seen) begin
       bit error_seen;
+      bit lost_seen;
       error_seen = 0;
+      lost_seen  = 0;
       for (int c = 0; c < NumChannels; c++) begin
         if (members[c] && s.rec_health[c].rebuild_error) error_seen = 1;
+        if (members[c] && s.rec_health[c].rebuild_lost) lost_seen = 1;
       end
       n.rb_active = 0;
       n.rb_await  = 0;
@@ -438,10 +476,13 @@ module tb_fault;
         mask[s.rb_target] = 0;
         n.events[2] = 1;
         n.rb_failed = 0;
+        n.rb_wb_lost = 0;
         cov_incl_ok++;
       end else begin
         n.rb_failed = 1;
+        n.rb_wb_lost = lost_seen;
         cov_incl_fail++;
+        if (lost_seen) cov_pass_lost++;
       end
     end
     if (acting) n.exclude = mask;
@@ -543,6 +584,8 @@ module tb_fault;
     end
     lm[i].pass_uncorr  = 0;
     lm[i].scrub_passes = 0;
+    lm[i].wb_lost = 0;
+    lm[i].wb_sent = '0;
   endtask
 
   task automatic local_reset(int i);
@@ -683,6 +726,8 @@ module tb_fault;
            ));
     if (o_rb_failed[i] !== m[i].rb_failed)
       fail($sformatf("ch%0d rebuild_failed %b", i, o_rb_failed[i]));
+    if (o_rb_wb_lost[i] !== m[i].rb_wb_lost)
+      fail($sformatf("ch%0d rebuild_wb_lost %b model %b", i, o_rb_wb_lost[i], m[i].rb_wb_lost));
     if (o_rb_progress[i] !== 8'(m[i].progress))
       fail($sformatf("ch%0d rebuild_progress %0d", i, o_rb_progress[i]));
     if (o_start_state[i] !== 2'(m[i].start_state))
@@ -708,8 +753,11 @@ module tb_fault;
           || h.adopted !== m[i].adopted || h.cluster_hold !== m[i].hold
           || h.rebuild_active !== m[i].rb_active || h.locked !== settled[i]
           || h.rebuild_error !== rb_error[i] || h.rebuild_progress !== 8'(m[i].progress)
-          || h.spare !== '0 || h.spare_mode !== '0)
+          || h.rebuild_lost !== rb_lost[i] || h.spare_mode !== '0)
         fail($sformatf("ch%0d health word %h", i, h));
+      if (h.wb_lost !== lm[i].wb_sent[4*(int'(t_frame)%4)+:4])
+        fail($sformatf("ch%0d lost write-back nibble %h of %h", i, h.wb_lost, lm[i].wb_sent));
+      if (h.wb_lost != 0) cov_wb_nibbles++;
       if (h.accuse !== (lm[i].accuse_now | m[i].mask_accuse))
         fail($sformatf(
              "ch%0d accuse %b model %b | %b", i, h.accuse, lm[i].accuse_now, m[i].mask_accuse));
@@ -757,6 +805,7 @@ module tb_fault;
         model_reset(i, 0);
         local_reset(i);
       end else begin
+        lm[i].wb_lost = sat16(lm[i].wb_lost + int'(wb_lost[i]));
         local_cycle(i, run && t_active, run && edge_load);
         if (!live) begin
           model_reset(i, 1);
@@ -783,6 +832,16 @@ module tb_fault;
           end
         end
         if (live && t_edge && m[i].events[5]) lm[i].pass_uncorr = 0;
+        if (run && edge_load && int'(t_frame) % 4 == 3) lm[i].wb_sent = 16'(lm[i].wb_lost);
+      end
+    end
+
+    // Every adopted channel holds the same mask, whatever its own history.
+    for (int i = 0; i < NumChannels; i++) begin
+      for (int j = 0; j < NumChannels; j++) begin
+        if (rst_n[i] && rst_n[j] && o_adopted[i] && o_adopted[j] && o_exclude[i] !== o_exclude[j])
+          fail($sformatf("adopted ch%0d and ch%0d hold masks %b and %b", i, j, o_exclude[i],
+                         o_exclude[j]));
       end
     end
 
@@ -871,14 +930,20 @@ module tb_fault;
       rb_done[i] <= 1'b0;
       if (t_edge && rst_n[i] && !down[i] && o_events[i][5]) begin
         rb_error[i] <= 1'b0;
+        rb_lost[i] <= 1'b0;
         pass_left[i] = pass_frames;
       end
       if (next_active && next_slot == 200 && pass_left[i] > 0) begin
         pass_left[i]--;
         rb_progress[i] <= 8'(rb_progress[i] + 8'd37);
         if (pass_left[i] == pass_frames / 2 && pass_error[i]) rb_error[i] <= 1'b1;
+        if (pass_left[i] == pass_frames / 2 && pass_lost[i]) begin
+          rb_error[i] <= 1'b1;
+          rb_lost[i]  <= 1'b1;
+        end
         if (pass_left[i] == 0) rb_done[i] <= 1'b1;
       end
+      wb_lost[i] <= ($urandom_range(99) < wb_rate) ? 3'($urandom_range(1, 4)) : 3'd0;
       cmd_write[i] <= cmd_req[i];
       cmd_word[i]  <= cmd_req_word[i];
       cmd_req[i] = 0;
@@ -973,6 +1038,10 @@ module tb_fault;
     rb_done = '0;
     rb_error = '0;
     rb_progress = '0;
+    rb_lost = '0;
+    wb_lost = '0;
+    pass_lost = '0;
+    wb_rate = 2;
     lie = 0;
     liar_rec = '0;
     lose_rec = '0;
@@ -1062,6 +1131,13 @@ module tb_fault;
     write_cmd('1, CmdReintegrate, 3, 8'h31);
     wait_frames(pass_frames + 6);
     expect_all('1, "no inclusion after a reported error", 1, 4'b1000);
+    if (o_rb_wb_lost !== '0) fail("lost write-back shown for an uncorrectable word");
+    pass_lost = 4'b0001;
+    write_cmd('1, CmdReintegrate, 3, 8'h33);
+    wait_frames(pass_frames + 6);
+    expect_all('1, "no inclusion after a lost write-back", 1, 4'b1000);
+    if (o_rb_wb_lost !== '1 || o_rb_failed !== '1) fail("pass failed on a lost write-back not shown");
+    pass_lost = '0;
     pass_error = '0;
     write_cmd('1, CmdReintegrate, 3, 8'h32);
     wait_frames(pass_frames + 6);
@@ -1113,6 +1189,28 @@ module tb_fault;
     wait_frames(4);
     if (o_start_state[1] !== 2'd2) fail("stopped channel did not rejoin as a late joiner");
 
+    // A channel that stops while a majority command is being counted keeps its own word and
+    // adopts two frames later. Every count starts again at that edge, so the command expires
+    // in every channel alike instead of executing in the peers only.
+    write_cmd(4'b1011, CmdInclude, 2, 8'h51);
+    wait_frames(3);
+    expect_all(4'b1001, "include before the join", 1, 4'b0000);
+    cmd_watchdog = 8'd4;
+    write_cmd(4'b0111, CmdExclude, 3, 8'h52);
+    wait_frames(1);
+    to_slot(20);
+    down[1] = 1;
+    wait_frames(1);
+    to_slot(20);
+    down[1] = 0;
+    wait_frames(8);
+    expect_all(4'b1101, "majority command across a join", 1, 4'b0000);
+    if (o_exclude[1] !== 4'b0000 || o_start_state[1] !== 2'd2 || !o_adopted[1])
+      fail("joiner not adopted with the peers' mask");
+    if (o_cmd_busy !== '0 || !o_cmd_failed[0] || o_cmd_seq[0] !== 8'h52)
+      fail("restarted majority command did not expire");
+    cmd_watchdog = 8'd3;
+
     // power-up with three locked and the start watchdog, which a lost record clears
     start_watchdog = 8'd3;
     power_up(4'b1000);
@@ -1144,9 +1242,10 @@ module tb_fault;
 
     if (cov_start4 == 0 || cov_start3 == 0 || cov_join == 0 || cov_unanimous == 0 ||
         cov_majority == 0 || cov_expired == 0 || cov_accused == 0 || cov_incl_ok == 0 ||
-        cov_incl_fail == 0 || cov_drop == 0 || cov_reports < 100)
+        cov_incl_fail == 0 || cov_drop == 0 || cov_reports < 100 || cov_count_restart == 0 ||
+        cov_pass_lost == 0 || cov_wb_nibbles == 0)
       fail($sformatf(
-           "scenario not reached: start %0d/%0d join %0d cmd %0d/%0d expired %0d accused %0d incl %0d/%0d drop %0d reports %0d",
+           "scenario not reached: start %0d/%0d join %0d cmd %0d/%0d expired %0d accused %0d incl %0d/%0d drop %0d reports %0d count restart %0d pass lost %0d nibbles %0d",
            cov_start4,
            cov_start3,
            cov_join,
@@ -1157,7 +1256,10 @@ module tb_fault;
            cov_incl_ok,
            cov_incl_fail,
            cov_drop,
-           cov_reports
+           cov_reports,
+           cov_count_restart,
+           cov_pass_lost,
+           cov_wb_nibbles
            ));
     $display(
         "PASS tb_fault_%0d checks %0d frames %0d starts %0d/%0d joins %0d commands %0d/%0d expired %0d accused %0d rebuilds %0d/%0d reports %0d",

@@ -37,6 +37,7 @@ module tb_fault_pair;
   cmd_word_t                                                     cmd_word;
   logic                                                          rb_done;
   logic                                                          rb_error;
+  logic                                                          rb_lost;
   logic       [            7:0]                                  rb_progress;
 
   // LOCAL INPUTS
@@ -49,6 +50,7 @@ module tb_fault_pair;
   logic       [            1:0][    NumLinks-1:0]                crc_error;
   logic       [            1:0][    NumLinks-1:0]                missing;
   logic       [            1:0][    NumLinks-1:0]                lost;
+  logic       [            1:0][             2:0]                wb_lost;
 
   ldr_fault_fv #(
       .FrameCycles(FrameCycles),
@@ -78,6 +80,7 @@ module tb_fault_pair;
       .rebuild_done_i    (rb_done),
       .rebuild_error_i   (rb_error),
       .rebuild_progress_i(rb_progress),
+      .rebuild_lost_i    (rb_lost),
       .res_valid_i       (res_valid),
       .res_status_i      (res_status),
       .res_bad_chan_i    (res_bad_chan),
@@ -86,7 +89,8 @@ module tb_fault_pair;
       .rd_addr_i         (rd_addr),
       .crc_error_i       (crc_error),
       .missing_i         (missing),
-      .agree_lost_i      (lost)
+      .agree_lost_i      (lost),
+      .wb_lost_i         (wb_lost)
   );
 
   // RANDOM RECORDS
@@ -100,6 +104,8 @@ module tb_fault_pair;
     r.health.exclude = ($urandom_range(3) == 0) ? 4'(1 << $urandom_range(3)) : 4'b0;
     r.health.accuse = ($urandom_range(4) == 0) ? 4'(1 << $urandom_range(3)) : 4'b0;
     r.health.rebuild_error = $urandom_range(5) == 0;
+    r.health.rebuild_lost = r.health.rebuild_error && $urandom_range(1) == 0;
+    r.health.wb_lost = 4'($urandom);
     r.health.rebuild_active = $urandom_range(5) == 0;
     r.command.op = ($urandom_range(2) == 0) ? CmdReintegrate : cmd_op_e'($urandom_range(6));
     r.command.target = 2'($urandom_range(3));
@@ -170,6 +176,7 @@ module tb_fault_pair;
     cmd_word <= random_record().command;
     rb_done <= $urandom_range(1999) == 0;
     rb_error <= $urandom_range(3) == 0;
+    rb_lost <= $urandom_range(5) == 0;
     rb_progress <= 8'($urandom);
 
     // local errors, different in each copy
@@ -185,6 +192,7 @@ module tb_fault_pair;
       crc_error[i] <= NumLinks'($urandom) & NumLinks'($urandom);
       missing[i] <= NumLinks'($urandom) & NumLinks'($urandom);
       lost[i] <= NumLinks'($urandom) & NumLinks'($urandom);
+      wb_lost[i] <= ($urandom_range(9) == 0) ? 3'($urandom_range(4)) : 3'd0;
     end
   end
 
@@ -217,6 +225,7 @@ module tb_fault_pair;
     cmd_word = '0;
     rb_done = 0;
     rb_error = 0;
+    rb_lost = 0;
     rb_progress = '0;
     res_valid = '0;
     res_status = '0;
@@ -227,6 +236,7 @@ module tb_fault_pair;
     crc_error = '0;
     missing = '0;
     lost = '0;
+    wb_lost = '0;
     repeat (5) @(negedge clk);
     rst_n = 1;
     @(negedge clk);

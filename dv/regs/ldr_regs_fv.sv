@@ -26,6 +26,7 @@ module ldr_regs_fv
     input logic    [      ChanW-1:0]                rebuild_target_i,
     input logic    [            7:0]                rebuild_progress_i,
     input logic                                     rebuild_failed_i,
+    input logic                                     rebuild_wb_lost_i,
     input logic                                     cmd_busy_i,
     input logic    [            7:0]                cmd_seq_i,
     input logic                                     cmd_failed_i,
@@ -66,7 +67,7 @@ module ldr_regs_fv
 
   // APB MASTER
   // The cluster moves only on active cycles, is held in reset by the cluster reset and keeps
-  // a selected transfer's controls steady until PREADY.
+  // a selected transfer's controls steady, PENABLE included once raised, until PREADY.
   logic held;
   logic steady;
 
@@ -82,7 +83,7 @@ module ldr_regs_fv
     end else if (stopped_q) begin
       assume (!psel_i);
     end else if (open_q) begin
-      assume (psel_i && steady);
+      assume (psel_i && steady && (penable_i || !penable_q));
     end
   end
 
@@ -116,6 +117,7 @@ module ldr_regs_fv
       .rebuild_target_i  (rebuild_target_i),
       .rebuild_progress_i(rebuild_progress_i),
       .rebuild_failed_i  (rebuild_failed_i),
+      .rebuild_wb_lost_i (rebuild_wb_lost_i),
       .cmd_busy_i        (cmd_busy_i),
       .cmd_seq_i         (cmd_seq_i),
       .cmd_failed_i      (cmd_failed_i),

@@ -35,6 +35,7 @@ module ldr_regs_wrap
     input logic    [      ChanW-1:0]                rebuild_target_i,
     input logic    [            7:0]                rebuild_progress_i,
     input logic                                     rebuild_failed_i,
+    input logic                                     rebuild_wb_lost_i,
     input logic                                     cmd_busy_i,
     input logic    [            7:0]                cmd_seq_i,
     input logic                                     cmd_failed_i,
@@ -97,6 +98,7 @@ module ldr_regs_wrap
   assign fstat.rebuild_target = rebuild_target_i;
   assign fstat.rebuild_progress = rebuild_progress_i;
   assign fstat.rebuild_failed = rebuild_failed_i;
+  assign fstat.rebuild_wb_lost = rebuild_wb_lost_i;
   assign fstat.cmd_busy = cmd_busy_i;
   assign fstat.cmd_seq = cmd_seq_i;
   assign fstat.cmd_failed = cmd_failed_i;

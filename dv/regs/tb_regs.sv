@@ -9,7 +9,7 @@ module tb_regs
   localparam int unsigned LastSlot = FrameCycles - 2;
   localparam int unsigned WaitStates = 2;
   localparam logic [31:0] CmdMask = 32'h0000_ff3f;
-  localparam logic [31:0] IrqBits = 32'h0000_0fff;
+  localparam logic [31:0] IrqBits = 32'h0000_1fff;
 
   typedef enum int {
     Ro,
@@ -56,9 +56,10 @@ module tb_regs
     add("IRQ_ENABLE", 'h0c4, 1, Rw, 0, 32'h0, IrqBits);
     add("IRQ_AGREED", 'h0c8, 1, Ro, 1, 32'h0, 32'h0000_00ff);
     add("FAULT_STATUS", 'h100, 1, Ro, 1, 32'h0, 32'h0000_037f);
-    add("REBUILD_STATUS", 'h104, 1, Ro, 1, 32'h0, 32'h0000_ff33);
+    add("REBUILD_STATUS", 'h104, 1, Ro, 1, 32'h0, 32'h0000_ff37);
     add("FRAME", 'h108, 1, Ro, 1, 32'h0, 32'h0000_ffff);
     add("DROP_COUNT", 'h110, 4, Ro, 1, 32'h0, 32'h0000_ffff);
+    add("WB_LOST", 'h120, 4, Ro, 0, 32'h0, 32'h0000_ffff);
     add("HEALTH", 'h140, 4, Ro, 0, 32'h0, '1);
     add("REPORT", 'h400, 64, Ro, 0, 32'h0, '1);
   endfunction
@@ -99,6 +100,7 @@ module tb_regs
   logic [ChanW-1:0] rebuild_target;
   logic [7:0] rebuild_progress;
   logic rebuild_failed;
+  logic rebuild_wb_lost;
   logic cmd_busy;
   logic [7:0] cmd_seq;
   logic cmd_failed;
@@ -149,6 +151,7 @@ module tb_regs
       .rebuild_target_i  (rebuild_target),
       .rebuild_progress_i(rebuild_progress),
       .rebuild_failed_i  (rebuild_failed),
+      .rebuild_wb_lost_i (rebuild_wb_lost),
       .cmd_busy_i        (cmd_busy),
       .cmd_seq_i         (cmd_seq),
       .cmd_failed_i      (cmd_failed),
@@ -207,7 +210,7 @@ module tb_regs
     record_t rec;
     rec = '0;
     rec.health = '{
-        spare: '0,
+        wb_lost: 4'($urandom),
         rebuild_progress: 8'($urandom),
         cluster_hold: 1'($urandom),
         rebuild_error: 1'($urandom),
@@ -219,6 +222,7 @@ module tb_regs
         accuse: 4'($urandom),
         erasure: 1'($urandom),
         spare_mode: '0,
+        rebuild_lost: 1'($urandom),
         exclude : 4'($urandom)
     };
     rec.report = $urandom;
@@ -274,6 +278,7 @@ module tb_regs
       rebuild_target = 2'($urandom);
       rebuild_progress = 8'($urandom);
       rebuild_failed = 1'($urandom);
+      rebuild_wb_lost = 1'($urandom);
       cmd_busy = 1'($urandom);
       cmd_seq = 8'($urandom);
       cmd_failed = 1'($urandom);
@@ -300,6 +305,12 @@ module tb_regs
   logic [31:0] committed[int];
   logic [31:0] health_copy[NumChannels];
   logic [31:0] report_copy[NumChannels][ReportSlices];
+  logic [31:0] wb_copy[NumChannels];
+  logic [3:0] wb_nibble[NumChannels][4];
+  int wb_nibbles;  // nibbles of the current group delivered in order
+  bit wb_event_due;  // a count rose, IRQ_STATUS bit 12 at the next slot 0
+  int wb_loads;
+  int wb_events;
   logic [31:0] irq_status;
   logic [31:0] irq_en;
   logic [31:0] cmd_value;
@@ -327,8 +338,11 @@ module tb_regs
     cmd_pulse_due = 1'b0;
     for (int c = 0; c < NumChannels; c++) begin
       health_copy[c] = '0;
+      wb_copy[c] = '0;
       for (int k = 0; k < ReportSlices; k++) report_copy[c][k] = '0;
     end
+    wb_nibbles = 0;
+    wb_event_due = 1'b0;
   endfunction
 
   function automatic logic [31:0] model_read(int addr);
@@ -347,8 +361,16 @@ module tb_regs
       "FAULT_STATUS": return {22'(0), start_state, 1'b0, cluster_run, adopted, |exclude, exclude};
       "REBUILD_STATUS":
       return {
-        16'(0), rebuild_progress, 2'(0), rebuild_target, 2'(0), rebuild_failed, rebuild_active
+        16'(0),
+        rebuild_progress,
+        2'(0),
+        rebuild_target,
+        1'b0,
+        rebuild_wb_lost,
+        rebuild_failed,
+        rebuild_active
       };
+      "WB_LOST": return wb_copy[index];
       "FRAME": return 32'(frame);
       "DROP_COUNT": return 32'(drop_count[index]);
       "HEALTH": return health_copy[index];
@@ -426,6 +448,7 @@ module tb_regs
       check_committed();
       if (active && cmd_write != (cmd_pulse_due && !restart))
         fail($sformatf("cmd_write %0d", cmd_write));
+      if (!active && cmd_write) fail("cmd_write in a slack cycle");
       if (active && cmd_write && cmd_word != cmd_value) fail("cmd_word");
       if (active && cmd_write) cmd_pulses++;
       if (irq != (irq_due && cluster_run))
@@ -463,13 +486,42 @@ module tb_regs
             commits_seen++;
           end
           set = {
-            20'(0), events[3], events[2], events[1], events[0], delivered ? irq_agreed : 8'(0)
+            19'(0),
+            wb_event_due && slot == '0,
+            events[3],
+            events[2],
+            events[1],
+            events[0],
+            delivered ? irq_agreed : 8'(0)
           };
+          if (wb_event_due && slot == '0) begin
+            wb_event_due = 1'b0;
+            wb_events++;
+          end
           irq_status = cluster_run ? ((irq_status & ~clear) | set) : '0;
           if (agree_valid) begin
             for (int c = 0; c < NumChannels; c++) begin
               health_copy[c] = 32'(agree_rec[c].health);
               report_copy[c][frame%ReportSlices] = agree_rec[c].report;
+            end
+            // lost write-back counts, one nibble a frame, taken only as a whole group
+            if (frame % 4 == 0 || frame % 4 == wb_nibbles) begin
+              for (int c = 0; c < NumChannels; c++) begin
+                wb_nibble[c][frame%4] = agree_rec[c].health.wb_lost;
+              end
+              wb_nibbles = frame % 4 + 1;
+            end else begin
+              wb_nibbles = 0;
+            end
+            if (wb_nibbles == 4) begin
+              for (int c = 0; c < NumChannels; c++) begin
+                logic [31:0] count;
+                count = {16'(0), wb_nibble[c][3], wb_nibble[c][2], wb_nibble[c][1], wb_nibble[c][0]};
+                if (count > wb_copy[c]) wb_event_due = 1'b1;
+                wb_copy[c] = count;
+              end
+              wb_nibbles = 0;
+              wb_loads++;
             end
           end
         end
@@ -846,6 +898,7 @@ module tb_regs
     rebuild_target = '0;
     rebuild_progress = '0;
     rebuild_failed = 1'b0;
+    rebuild_wb_lost = 1'b0;
     cmd_busy = 1'b0;
     cmd_seq = '0;
     cmd_failed = 1'b0;
@@ -871,7 +924,8 @@ module tb_regs
     test_core_reset();
     test_random();
 
-    if (reads_checked < 300 || writes_done < 60 || commits_seen < 20 || drops_seen == 0)
+    if (reads_checked < 300 || writes_done < 60 || commits_seen < 20 || drops_seen == 0 ||
+        wb_loads < 4 || wb_events < 2)
       fail($sformatf(
            "too little traffic: %0d reads, %0d writes, %0d commits",
            reads_checked,

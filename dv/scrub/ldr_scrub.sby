@@ -12,9 +12,6 @@ abc bmc3
 [script]
 read_slang -DFORMAL --top ldr_scrub_fv ldr_pkg.sv ldr_gf_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_regcfg_if.sv ldr_res_if.sv ldr_shreq_if.sv ldr_rebuild_if.sv ldr_enc.sv ldr_scrub_wb.sv ldr_scrub.sv ldr_scrub_chk.sv ldr_scrub_wrap.sv ldr_scrub_fv.sv
 prep -top ldr_scrub_fv
-# Losses to a full queue are reported and mirrored by the shadow, the simulation asserts
-# they never happen.
-chformal -assert -remove c:*a_no_loss*
 opt_clean
 memory
 opt -fast

@@ -99,7 +99,9 @@ module ldr_scrub_fv
       .busy_o        (busy),
       .done_o        (done),
       .error_o       (error),
-      .progress_o    (progress)
+      .progress_o    (progress),
+      .lost_o        (),
+      .wb_lost_o     ()
   );
 
   // ASSUMPTIONS

@@ -31,7 +31,9 @@ module ldr_scrub_wrap
     output logic       busy_o,
     output logic       done_o,
     output logic       error_o,
-    output logic [7:0] progress_o
+    output logic [7:0] progress_o,
+    output logic       lost_o,
+    output logic [2:0] wb_lost_o
 );
 
   ldr_time_if tbase ();
@@ -94,6 +96,8 @@ module ldr_scrub_wrap
   assign done_o = ctl.done;
   assign error_o = ctl.error;
   assign progress_o = ctl.progress;
+  assign lost_o = ctl.lost;
+  assign wb_lost_o = ctl.wb_lost;
 
   ldr_scrub #(
       .FrameCycles(FrameCycles),

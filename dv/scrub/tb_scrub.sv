@@ -179,6 +179,7 @@ module tb_scrub;
   // Writes of new words and of locally corrupted shares, held until taken.
   bit proc_traffic;
   bit proc_hot;
+  bit proc_jam;  // reads and writes on bank 0 in every slot, so the share queue fills
   logic proc_wr_valid;
   logic [WordAddrW-1:0] proc_wr_addr;
   logic [ShareW-1:0] proc_wr_share;
@@ -190,9 +191,8 @@ module tb_scrub;
   assign proc.wr_share = proc_wr_share;
   assign proc.wr_writeback = 1'b0;
   assign proc.wr_stamp = '0;
-  assign proc.rd_valid = rst_n && proc_traffic && (sched.req_kind == SlotProc) && ($urandom_range(
-      1
-  ) == 0);
+  assign proc.rd_valid = rst_n && proc_traffic && (sched.req_kind == SlotProc) &&
+      (proc_jam || $urandom_range(1) == 0);
   assign proc.rd_addr = WordAddrW'({$urandom_range(3), 2'b00});
 
   function automatic int scrub_word(int frame, int p, int offset);
@@ -205,12 +205,14 @@ module tb_scrub;
     end else if (tbase.active && (!proc_wr_valid || proc.wr_ready)) begin
       // One idle slot after each push, so that the model holds the pushed word.
       proc_wr_valid <= 1'b0;
-      if (!proc_wr_valid && proc_traffic && !init_busy && $urandom_range(99) < 6) begin
+      if (!proc_wr_valid && proc_traffic && !init_busy && (proc_jam || $urandom_range(99) < 6))
+      begin
         int w;
         bit corrupt;
         logic [DataW-1:0] d;
         w = proc_hot ? scrub_word(frame_q, int'(scrub_period), $urandom_range(63)) :
             $urandom_range(Words - 1);
+        if (proc_jam) w = w & ~3;
         d = {$urandom, $urandom};
         corrupt = ($urandom_range(3) == 0);
         proc_wr_valid <= 1'b1;
@@ -303,6 +305,9 @@ module tb_scrub;
   int stat_uncorr;
   int stat_corrected;
   int stat_fillers;
+  int lost_model[2];  // write-backs that never reached the share array, by port
+  int lost_dut;  // sum of ctl.wb_lost
+  int lost_pass_start;  // lost_model[1] when the pass started
 
   task automatic fail(string msg);
     errors++;
@@ -316,7 +321,14 @@ module tb_scrub;
       fail($sformatf("port %0d pushed word %0d with no clean result pending", p, addr));
       return;
     end
+    // Write-backs skipped in order were lost at a full queue, and the DUT has counted them.
     e = wb_expect[p].pop_front();
+    while (wb_expect[p].size() != 0 && (int'(addr) != e.addr || stamp != e.stamp)) begin
+      lost_model[p]++;
+      e = wb_expect[p].pop_front();
+    end
+    if (lost_dut < lost_model[0] + lost_model[1])
+      fail($sformatf("%0d write-backs lost, %0d counted", lost_model[0] + lost_model[1], lost_dut));
     if (int'(addr) != e.addr || share != e.share || stamp != e.stamp || !writeback) begin
       fail($sformatf(
            "port %0d push word %0d share %h stamp %0d, expected word %0d share %h stamp %0d",
@@ -332,6 +344,7 @@ module tb_scrub;
     end
     if (slot_count - e.read_slot >= Window) begin
       stat_drop_age++;
+      lost_model[p]++;
     end else if (ever_proc[e.addr] && last_proc_push[e.addr] > e.read_slot) begin
       stat_drop_write++;
     end else begin
@@ -431,6 +444,7 @@ module tb_scrub;
       end
 
       // write-backs
+      lost_dut += int'(ctl.wb_lost);
       if (scrub.wr_valid && scrub.wr_ready) begin
         check_push(0, scrub.wr_addr, scrub.wr_share, scrub.wr_stamp, scrub.wr_writeback);
       end
@@ -499,7 +513,8 @@ module tb_scrub;
         done_count++;
         busy_expect = 1'b0;
         pass_on = 1'b0;
-        if (ctl.error != rb_uncorr_seen) fail("rebuild error does not match the results");
+        if (ctl.error != (rb_uncorr_seen || ctl.lost))
+          fail("rebuild error does not match the results");
         if (rb_results != Words) fail($sformatf("done after %0d results", rb_results));
       end
       if (ctl.start) begin
@@ -510,6 +525,7 @@ module tb_scrub;
         rb_results = 0;
         rb_uncorr_seen = 1'b0;
         done_due = 0;
+        lost_pass_start = lost_model[1];
       end
       if (ctl.progress != 8'((shown_pointer << 8) >> WordsLog2)) begin
         fail($sformatf("progress %0d for pointer %0d", ctl.progress, shown_pointer));
@@ -542,7 +558,7 @@ module tb_scrub;
     while (!(tbase.active && slot_q == 0)) @(posedge clk);
   endtask
 
-  task automatic run_pass(int rate, bit expect_error);
+  task automatic run_pass(int rate, bit expect_error, bit expect_lost);
     // Rebuild slots before the pass must stay unused.
     rate_next = rate;
     wait_slot0();
@@ -551,8 +567,19 @@ module tb_scrub;
     start_req = 1'b1;
     while (start_req || busy_expect) @(posedge clk);
     rate_next = 0;
+    proc_jam = 1'b0;
+    wait_slot0();
     wait_slot0();
     if (expect_error && !ctl.error) fail("pass with uncorrectable words not flagged");
+    // the queue has drained, so every loss of the pass is known
+    if (wb_expect[1].size() != 0) begin
+      lost_model[1] += wb_expect[1].size();
+      wb_expect[1].delete();
+    end
+    if (ctl.lost != (lost_model[1] != lost_pass_start))
+      fail($sformatf("rebuild lost flag %0d after %0d lost", ctl.lost,
+                     lost_model[1] - lost_pass_start));
+    if (expect_lost && !ctl.lost) fail("pass did not lose a write-back");
   endtask
 
   task automatic quiesce();
@@ -586,6 +613,10 @@ module tb_scrub;
     scrub_period = 2'd0;
     proc_traffic = 1'b0;
     proc_hot = 1'b0;
+    proc_jam = 1'b0;
+    lost_model = '{0, 0};
+    lost_dut = 0;
+    lost_pass_start = 0;
     inject_en = 1'b0;
     slack_en = 1'b1;
     rate_next = 0;
@@ -619,7 +650,16 @@ module tb_scrub;
     scrub_en = 1'b1;
 
     // Rebuild passes, one with uncorrectable words, one clean.
-    run_pass(FrameLog2 - 1, 1'b0);
+    run_pass(FrameLog2 - 1, 1'b0, 1'b0);
+
+    // Jammed share queue: scrub write-backs are lost and counted, then a pass that loses some.
+    proc_jam = 1'b1;
+    repeat (4) wait_slot0();
+    proc_jam = 1'b0;
+    repeat (2) wait_slot0();
+    if (lost_model[0] == 0) fail("jam lost no scrub write-back");
+    proc_jam = 1'b1;
+    run_pass(FrameLog2 - 1, 1'b1, 1'b1);
     quiesce();
     for (int i = 0; i < 6; i++) begin
       int w;
@@ -627,12 +667,12 @@ module tb_scrub;
       remote_err[w][(int'(channel_id)+1)%NumChannels] = 32'h100;
       remote_err[w][(int'(channel_id)+2)%NumChannels] = 32'h100;
     end
-    run_pass(FrameLog2 - 3, 1'b1);
+    run_pass(FrameLog2 - 3, 1'b1, 1'b0);
     for (int w = 0; w < Words; w++) begin
       for (int k = 0; k < NumChannels; k++) remote_err[w][k] = '0;
     end
     proc_traffic = 1'b1;
-    run_pass(FrameLog2 - 2, 1'b0);
+    run_pass(FrameLog2 - 2, 1'b0, 1'b0);
     if (ctl.error) fail("error flag of a clean pass");
 
     // Final comparison after everything has drained.
@@ -642,6 +682,9 @@ module tb_scrub;
       if (wb_expect[p].size() != 0)
         fail($sformatf("port %0d lost %0d write-backs", p, wb_expect[p].size()));
     end
+    if (lost_dut != lost_model[0] + lost_model[1])
+      fail($sformatf("lost write-backs counted %0d, model %0d", lost_dut,
+                     lost_model[0] + lost_model[1]));
     for (int w = 0; w < Words; w++) begin
       if (stored(w) !== local_model[w]) begin
         fail($sformatf("word %0d holds %h, expected %h", w, stored(w), local_model[w]));
@@ -652,8 +695,9 @@ module tb_scrub;
     $display("METRIC scrub_cover_cycles_full %0d",
              longint'(cover_cycles) * (FullWords / Words) * (FrameCyclesFull / FrameCycles));
     $display(
-        "INFO reads scrub %0d rebuild %0d, write-backs kept %0d, dropped by write %0d, by age %0d",
-        scrub_reads, rebuild_reads, stat_kept, stat_drop_write, stat_drop_age);
+        "INFO reads scrub %0d rebuild %0d, write-backs kept %0d, dropped by write %0d, by age %0d, lost %0d/%0d",
+        scrub_reads, rebuild_reads, stat_kept, stat_drop_write, stat_drop_age, lost_model[0],
+        lost_model[1]);
     $display("INFO corrected local shares %0d, uncorrectable %0d, fillers %0d, passes %0d",
              stat_corrected, stat_uncorr, stat_fillers, done_count);
     if (longint'(cover_cycles) * (FullWords / Words) * (FrameCyclesFull / FrameCycles) >
@@ -661,7 +705,7 @@ module tb_scrub;
       fail("scaled scrub coverage misses its target");
     if (stat_drop_write == 0) fail("no write-back was dropped by a processor write");
     if (stat_corrected == 0 || stat_uncorr == 0 || stat_kept == 0) fail("fault mix not covered");
-    if (done_count != 3) fail($sformatf("%0d passes done, expected 3", done_count));
+    if (done_count != 4) fail($sformatf("%0d passes done, expected 4", done_count));
     if (errors == 0) $display("PASS %s seed %0d", name, seed);
     else $display("FAIL %s: %0d errors", name, errors);
     $finish;

@@ -91,6 +91,7 @@ module ldr_scx_wrap
   assign fstat.rebuild_target = '0;
   assign fstat.rebuild_progress = '0;
   assign fstat.rebuild_failed = 1'b0;
+  assign fstat.rebuild_wb_lost = 1'b0;
   assign fstat.cmd_busy = 1'b0;
   assign fstat.cmd_seq = '0;
   assign fstat.cmd_failed = 1'b0;
@@ -154,5 +155,9 @@ module ldr_scx_wrap
   // sstat.irq_agreed mirrors irq_agreed_o
   logic unused_irq;
   assign unused_irq = ^sstat.irq_agreed;
+
+  // The exchange does not read the outcome of a rebuild pass.
+  logic unused_rebuild;
+  assign unused_rebuild = fstat.rebuild_wb_lost;
 
 endmodule

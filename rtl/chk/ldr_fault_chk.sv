@@ -19,6 +19,7 @@ module ldr_fault_chk
     input logic [      ChanW-1:0] rebuild_target_i,
     input logic [            7:0] rebuild_progress_i,
     input logic                   rebuild_failed_i,
+    input logic                   rebuild_wb_lost_i,
     input logic [            1:0] start_state_i,
     input logic                   restart_i,
     input logic                   ev_exclude_i,
@@ -28,7 +29,7 @@ module ldr_fault_chk
     input logic                   rebuild_start_i
 );
 
-  localparam int unsigned StateW = NumChannels + 4 + ChanW + 8 + 1 + 2;
+  localparam int unsigned StateW = NumChannels + 4 + ChanW + 8 + 1 + 1 + 2;
 
   // HISTORY
   logic [StateW-1:0] state;
@@ -46,6 +47,7 @@ module ldr_fault_chk
     rebuild_target_i,
     rebuild_progress_i,
     rebuild_failed_i,
+    rebuild_wb_lost_i,
     start_state_i
   };
 
@@ -148,6 +150,7 @@ bind ldr_fault ldr_fault_chk u_fault_chk (
     .rebuild_target_i  (fstat.rebuild_target),
     .rebuild_progress_i(fstat.rebuild_progress),
     .rebuild_failed_i  (fstat.rebuild_failed),
+    .rebuild_wb_lost_i (fstat.rebuild_wb_lost),
     .start_state_i     (fstat.start_state),
     .restart_i         (fstat.restart),
     .ev_exclude_i      (fstat.ev_exclude),

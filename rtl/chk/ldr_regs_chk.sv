@@ -110,7 +110,7 @@ module ldr_regs_chk
   assign ready_ok = !pready_i || (cluster_run_i && active_i && access);
   assign wait_ok = pready_i == (live && access && wait_q == 2'(WaitStates));
   assign error_data_ok = !pslverr_i || (pready_i && prdata_i == '0);
-  assign cmd_pulse_ok = !cmd_write_i || !restart_i;
+  assign cmd_pulse_ok = !cmd_write_i || (active_i && !restart_i);
   assign written_ok = prev_reset_q || !changed || prev_write_q || prev_restart_q;
   assign cleared_ok = prev_reset_q || !cleared || prev_write_q || prev_restart_q || prev_stopped_q;
   assign commit_ok = prev_reset_q || !committed_changed || prev_last_slot_q || prev_restart_q;
@@ -154,7 +154,7 @@ module ldr_regs_chk
 
   a_cmd_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_write_i |-> cmd_pulse_ok)
-  else $error("command write on the restart cycle");
+  else $error("command write on the restart cycle or in a slack cycle");
 
   a_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) changed |-> written_ok)

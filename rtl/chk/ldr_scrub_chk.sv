@@ -29,7 +29,7 @@ module ldr_scrub_chk
     input logic [1:0][WordAddrW-1:0] wr_addr,
     input logic [1:0]                wr_writeback,
     input logic [1:0][   StampW-1:0] wr_stamp,
-    input logic [1:0]                lost,
+    input logic [1:0][          1:0] lost,          // write-backs lost in this cycle
     input logic [1:0]                full_drop,     // a clean result met a full queue
 
     input logic       start,
@@ -43,6 +43,7 @@ module ldr_scrub_chk
   localparam int unsigned ShadowSlots = 16;
   localparam int unsigned ShadowW = $clog2(ShadowSlots);
   localparam int unsigned ResultAge = ReadLatency - ArToReq - 1;  // request to res, in slots
+  localparam int unsigned WindowSlots = 64;  // age at which the share array drops a write-back
   localparam int unsigned Words = 2 ** WordsLog2;
   localparam int unsigned PortScrub = 0;
   localparam int unsigned PortRebuild = 1;
@@ -103,6 +104,7 @@ module ldr_scrub_chk
   logic [1:0] push;
   logic [1:0] wb_ok;
   logic [1:0] age_ok;
+  logic [1:0] lost_ok;
   logic [1:0] keep_q;
   logic [1:0][WordsLog2-1:0] keep_addr_q;
   logic [1:0][StampW-1:0] keep_stamp_q;
@@ -125,6 +127,12 @@ module ldr_scrub_chk
         (wr_stamp[p] == wb_stamp_q[p][wb_rd_q[p]]));
     assign head_age = rd_stamp[p] - fl_stamp_q[p][fl_rd_q[p]];
     assign age_ok[p] = (fl_count_q[p] == '0) || (head_age <= StampW'(ResultAge));
+
+    // A loss is a clean result that met a full queue or a push too old for the drop check.
+    logic [StampW-1:0] push_age;
+    assign push_age = rd_stamp[p] - wb_stamp_q[p][wb_rd_q[p]];
+    assign lost_ok[p] = lost[p] == 2'(active && keep_q[p] && full_drop[p]) +
+        2'(push[p] && push_age >= StampW'(WindowSlots));
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -190,7 +198,7 @@ module ldr_scrub_chk
       done_expect_q <= busy && !start && last_match;
       if (start) begin
         error_expect_q <= 1'b0;
-      end else if ((pass_result && uncorr) || lost[PortRebuild]) begin
+      end else if ((pass_result && uncorr) || lost[PortRebuild] != '0) begin
         error_expect_q <= 1'b1;
       end
     end
@@ -222,12 +230,12 @@ module ldr_scrub_chk
   assert property (@(posedge clk_i) !rst_ni || (&age_ok));
   a_reset_quiet :
   assert property (@(posedge clk_i) rst_ni || (rd_valid == '0 && wr_valid == '0));
+  a_lost_count :
+  assert property (@(posedge clk_i) !rst_ni || (&lost_ok));
 
 `ifndef FORMAL
   // SEQUENCE FORMS FOR SIMULATION
   for (genvar p = 0; p < 2; p++) begin : g_seq
-    a_no_loss :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !lost[p]);
     a_flight_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (active && rd_valid[p]) |-> (fl_count_q[p] < (ShadowW + 1)'(FlightSlots[p])));
