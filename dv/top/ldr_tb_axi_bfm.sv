@@ -399,7 +399,7 @@ module ldr_tb_axi_bfm
       end
       hit("illegal read beat");
     end else begin
-      word = (longint'(rd_queue[0].cmd.addr) >> 3) + rd_queue[0].beat;
+      word = beat_addr(rd_queue[0].cmd.addr, rd_queue[0].cmd.size, rd_queue[0].beat) >> 3;
       if (rresp_i != RespOkay) begin
         fail($sformatf("ch%0d read (%s) of word %0h at cc %0d answered resp %0d", Chan,
                        rd_queue[0].cmd.tag, word, cc, rresp_i));

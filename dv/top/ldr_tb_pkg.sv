@@ -160,6 +160,8 @@ package ldr_tb_pkg;
   int unsigned ready_salt = 1;
   bit strict_beats = 1'b0;  // check every beat against the slot plan
 
+  // The last byte is counted from the start aligned to the transfer size, as for any
+  // INCR burst with an unaligned first beat.
   function automatic bit burst_illegal(input logic [AxiAddrW-1:0] addr, input logic [7:0] len,
                                        input logic [2:0] size, input logic [1:0] burst);
     longint first;
@@ -167,8 +169,26 @@ package ldr_tb_pkg;
     if (burst != BurstIncr) return 1'b1;
     if (int'(len) + 1 > MaxBurstBeats) return 1'b1;
     first = longint'(addr);
-    last  = first + (longint'(len) + 1) * (longint'(1) << size) - 1;
+    last  = ((first >> size) << size) + (longint'(len) + 1) * (longint'(1) << size) - 1;
     return (first >> 12) != (last >> 12);
+  endfunction
+
+  // Byte address of beat i of an INCR burst.
+  function automatic longint beat_addr(input logic [AxiAddrW-1:0] addr, input logic [2:0] size, input int beat);
+    if (beat == 0) return longint'(addr);
+    return ((longint'(addr) >> size) << size) + longint'(beat) * (longint'(1) << size);
+  endfunction
+
+  // Byte lanes that beat i of an INCR burst may drive.
+  function automatic logic [7:0] beat_lanes(input logic [AxiAddrW-1:0] addr, input logic [2:0] size, input int beat);
+    longint first;
+    longint last;
+    logic [7:0] lanes;
+    first = beat_addr(addr, size, beat);
+    last = ((first >> size) << size) + (longint'(1) << size) - 1;
+    lanes = '0;
+    for (longint b = first; b <= last; b++) lanes[b%8] = 1'b1;
+    return lanes;
   endfunction
 
   function automatic ldr_tb_ar_cmd push_read(input longint issue_cc, input logic [TbIdW-1:0] id,
@@ -319,9 +339,16 @@ package ldr_tb_pkg;
       ldr_tb_version previous;
       ldr_tb_version next;
       if (cmd.illegal) return;
-      word = (longint'(cmd.addr) >> 3) + beat;
+      word = beat_addr(cmd.addr, cmd.size, beat) >> 3;
       ensure(word);
       previous = history[word][$];
+
+      // beats of one burst in one word are merged into one write
+      if (previous.source == cmd) begin
+        for (int b = 0; b < 8; b++) if (cmd.strb[beat][b]) previous.value[8*b+:8] = cmd.data[beat][8*b+:8];
+        previous.w_cc = cc;
+        return;
+      end
       next = new();
       next.source = cmd;
       next.w_cc = cc;
