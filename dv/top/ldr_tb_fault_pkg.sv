@@ -298,6 +298,7 @@ package ldr_tb_fault_pkg;
   localparam logic [ApbAddrW-1:0] RegRebuildStatus = 12'h104;
   localparam logic [ApbAddrW-1:0] RegFrame = 12'h108;
   localparam logic [ApbAddrW-1:0] RegDropCount = 12'h110;
+  localparam logic [ApbAddrW-1:0] RegWbLost = 12'h120;
   localparam logic [ApbAddrW-1:0] RegHealth = 12'h140;
   localparam logic [ApbAddrW-1:0] RegReport = 12'h400;
   localparam int unsigned RegStride = 4;
@@ -307,6 +308,7 @@ package ldr_tb_fault_pkg;
   localparam int unsigned IrqBitInclude = 9;
   localparam int unsigned IrqBitRebuildDone = 10;
   localparam int unsigned IrqBitCmdDone = 11;
+  localparam int unsigned IrqBitWbLost = 12;
 
   typedef enum int {
     AccessRo,
@@ -336,14 +338,15 @@ package ldr_tb_fault_pkg;
     map.push_back('{"IRQ_SOURCE_ENABLE", RegIrqSourceEnable, 1, AccessRw, 32'hffff_ffff, 32'hffff_ffff});
     map.push_back('{"CMD", RegCmd, 1, AccessRw, 32'h0000_0000, 32'h0000_ff3f});
     map.push_back('{"CMD_STATUS", RegCmdStatus, 1, AccessLive, 32'h0, 32'h0000_ff03});
-    map.push_back('{"IRQ_STATUS", RegIrqStatus, 1, AccessW1c, 32'h0000_0000, 32'h0000_0fff});
-    map.push_back('{"IRQ_ENABLE", RegIrqEnable, 1, AccessRw, 32'h0000_0000, 32'h0000_0fff});
+    map.push_back('{"IRQ_STATUS", RegIrqStatus, 1, AccessW1c, 32'h0000_0000, 32'h0000_1fff});
+    map.push_back('{"IRQ_ENABLE", RegIrqEnable, 1, AccessRw, 32'h0000_0000, 32'h0000_1fff});
     map.push_back('{"IRQ_AGREED", RegIrqAgreed, 1, AccessLive, 32'h0, 32'h0000_00ff});
     map.push_back('{"FAULT_STATUS", RegFaultStatus, 1, AccessLive, 32'h0, 32'h0000_037f});
-    map.push_back('{"REBUILD_STATUS", RegRebuildStatus, 1, AccessLive, 32'h0, 32'h0000_ff33});
+    map.push_back('{"REBUILD_STATUS", RegRebuildStatus, 1, AccessLive, 32'h0, 32'h0000_ff37});
     map.push_back('{"FRAME", RegFrame, 1, AccessLive, 32'h0, 32'h0000_ffff});
     map.push_back('{"DROP_COUNT", RegDropCount, 4, AccessLive, 32'h0, 32'h0000_ffff});
-    map.push_back('{"HEALTH", RegHealth, 4, AccessRo, 32'h0, 32'h0fff_ff8f});
+    map.push_back('{"WB_LOST", RegWbLost, 4, AccessRo, 32'h0, 32'h0000_ffff});
+    map.push_back('{"HEALTH", RegHealth, 4, AccessRo, 32'h0, 32'hffff_ff9f});
     map.push_back('{"REPORT", RegReport, 64, AccessRo, 32'h0, 32'hffff_ffff});
   endfunction
 
