@@ -34,6 +34,11 @@ previous version. A read beat must return one version of its word within this wi
 * at least the newest version whose B response was presented before the AR handshake,
 * at most the newest version whose W beat was accepted before the beat appeared.
 
+A beat of a narrow burst (AxSIZE below 3) addresses the word that holds its byte
+address, as AXI numbers the beats of an INCR burst from the start aligned to the size.
+Beats of one burst that fall in one word make a single version, whose W time is that of
+the last of them, since the design merges them before the word is written.
+
 Illegal bursts (not INCR, more than 16 beats, or crossing 4 KiB) write nothing and
 answer every beat or their B with SLVERR and zero data. Every legal request answers
 OKAY, since no test exceeds the single-fault hypothesis.
@@ -283,6 +288,58 @@ into report slices, the command and accusation rules and the scrub pointer.
    * - ``top_regs_reset``
      - first access at the release, a core reset in mid-access, then a restart
      - no transfer in reset, an access in the first cycle after each reset
+
+Narrow transfers, command timing and lost write-backs
+-----------------------------------------------------
+
+These tests start like the fault and register tests. The command tests write the
+command register in a chosen set of channels with a setup phase on a planned cluster
+cycle, and they check that every channel completes the write on that cycle. The records
+each channel launches are the reference for the fault state of every frame, and the
+lost write-back counts are rebuilt from the nibbles that every channel sends in its
+health words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks beyond the common ones
+   * - ``top_narrow``
+     - 1-, 2- and 4-byte writes and reads from every start offset in a word, single
+       and in INCR bursts of 2 to 16 beats, with strobes that cover all, some or none
+       of the beat's lanes, mixed with full writes over the same 24 words, five rounds
+       with all four channels and five with one channel excluded by command
+     - every beat against the model, a reread of every word after each round, the
+       shares of every channel by backdoor, the excluded one included
+   * - ``top_cmd_join_watchdog``
+     - a core reset of one channel measures the frames to its adoption edge, then a
+       second reset at the same point of a frame meets an exclude command (command
+       watchdog 3) written in two channels three frames before that edge, and in the
+       third running channel in the frame of the edge
+     - the executing edge follows the command rule with the count restarted at the
+       join, every channel's health word, the joiner's included, changes its mask after
+       that edge, nobody is accused and the joiner stays adopted
+   * - ``top_wb_lost_scrub``
+     - 8-beat narrow reads of one word in every processor slot and single writes to
+       other words of its bank for four frames, with the scrubber on, then quiet
+       traffic and a clear command
+     - ``WB_LOST`` equal to the health nibbles and nonzero, the same for every channel,
+       ``IRQ_STATUS`` bit 12 and ``irq_o`` one or two cycles after slot 0 of the frame
+       after the raising delivery, no further count without a storm, zero after the clear
+   * - ``top_wb_lost_rebuild``
+     - the same storm during a rebuild pass at rate 7, then a second pass without it
+     - ``REBUILD_STATUS`` ``FAILED`` and ``WB_LOST`` as the deciding frame's health
+       words give them, the target stays excluded, ``rebuild_error`` and
+       ``rebuild_lost`` in every health word, the counts as above, then inclusion with
+       both bits clear and no new count
+   * - ``top_cmd_restart_last_slot``
+     - a restart command, and an exclude command with its PREADY cycle in the last slot
+       of the frame whose edge executes the restart, then the same with the second
+       write at a random slot of that frame
+     - both writes complete on the planned cycle with OKAY, the restart edge is the
+       planned one, no record after it carries a command, ``CMD`` and ``CMD_STATUS``
+       read zero after the release, nothing is excluded and ``CMD_DONE`` stays clear
 
 Running
 -------

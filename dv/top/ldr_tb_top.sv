@@ -837,5 +837,6 @@ module ldr_tb_top
   `include "ldr_tb_backdoor.svh"
   `include "ldr_tb_tests_scx.svh"
   `include "ldr_tb_tests_fault.svh"
+  `include "ldr_tb_tests_release.svh"
 
 endmodule
