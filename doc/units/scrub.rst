@@ -287,10 +287,11 @@ active cycle, scrub kinds come only on scrub block positions, and every share sl
 returns a result of its own kind and slot three active cycles later. The properties are
 the single-expression forms above.
 
-The bound is 14 cycles from reset (abc bmc3, under two minutes). It holds a start, a
-whole pass of four reads, their results, the ``done`` cycle and a second ``start``, and
-up to four reads in flight per requester. Step 12 alone takes about 20 seconds and
-each further step about three times the one before, so we did not go deeper. The proof
+The bound is 14 cycles from reset (abc bmc3, 3 minutes 39 seconds of CPU time and 9
+minutes 48 seconds of wall time on a loaded machine). It holds a start, a whole pass of
+four reads, their results, the ``done`` cycle and a second ``start``, and up to four reads
+in flight per requester. Step 12 alone took 107 seconds of wall time and each further
+step about three times the one before, so we did not go deeper. The proof
 found the restart of a running pass, where results of the old pass ended the new one
 early, and the design now ignores them.
 
