@@ -744,6 +744,48 @@ module ldr_link_tb;
     end
   endtask
 
+  // LONG SLACK SCENARIO
+  // A sender never ends a frame with more than two slack flits, so the third in a row is
+  // a failure and the fourth a second one. Either way the marker that follows must frame
+  // the next frame, so no data slot is lost.
+  task automatic run_slack_run();
+    int unsigned expected;
+    int unsigned arrivals_before;
+
+    start(100.0, -100.0, 0.43, 0);
+    wait_frames(RecoverFrames);
+    clear_counts();
+    set_strict(1'b1);
+    arrivals_before = u_node1.arrive_count;
+    expected = 0;
+
+    for (int k = 0; k < 8; k++) begin
+      int unsigned run;
+      run = 3 + k % 2;
+      wait_mid_frame(0);
+      u_node0.slack_once = run;
+      expected += run - 2;
+      // node 1 takes back one cycle of skew a frame
+      wait_frames(4);
+    end
+    wait_frames(1);
+    check_counts("long slack");
+
+    if (crc_pulses[1] != expected || crc_pulses[0] != 0) begin
+      $fatal(1, "long slack: %0d and %0d crc_error pulses, expected 0 and %0d", crc_pulses[0],
+             crc_pulses[1], expected);
+    end
+    if (released_bad[0] + released_bad[1] != 0 || released_ok[1] == 0) begin
+      $fatal(1, "long slack: %0d data slots erased, %0d released",
+             released_bad[0] + released_bad[1], released_ok[1]);
+    end
+    if (u_node1.arrive_count - arrivals_before < 32) begin
+      $fatal(1, "long slack: %0d marker arrivals in 33 frames",
+             u_node1.arrive_count - arrivals_before);
+    end
+    $display("RESULT %0d long slack runs, %0d failed flits, no slot erased", 8, expected);
+  endtask
+
   int unsigned check_slots[6] = '{0, 1, 2, 255, 256, 4093};
 
   initial begin
@@ -772,6 +814,7 @@ module ldr_link_tb;
       "short_reset": run_short_reset();
       "control_loss": run_control_loss();
       "payloads": run_payloads();
+      "slack_run": run_slack_run();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 

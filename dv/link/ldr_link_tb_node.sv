@@ -54,6 +54,7 @@ module ldr_link_tb_node
   longint unsigned cycle = 0;
   longint unsigned last_edge_cycle = 0;
   int unsigned     counter = 0;
+  int unsigned     slack_once = 0;  // slack of the next frame end when nonzero
 
   function automatic int unsigned choose_slack();
     realtime own_edge[3];
@@ -249,6 +250,10 @@ module ldr_link_tb_node
         end
       end else if (slot == FrameSlots - 1) begin
         slack_left = choose_slack();
+        if (slack_once != 0) begin
+          slack_left = slack_once;
+          slack_once = 0;
+        end
         if (slack_left == 0) begin
           slot = 0;
           frame++;

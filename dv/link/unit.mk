@@ -26,6 +26,7 @@ test-link: $(LINK_BUILD)/Vldr_link_tb
 	$(LINK_RUN) +verilator+seed+16 +scenario=control_loss
 	$(LINK_RUN) +verilator+seed+17 +scenario=short_reset
 	$(LINK_RUN) +verilator+seed+18 +scenario=payloads
+	$(LINK_RUN) +verilator+seed+19 +scenario=slack_run
 
 lint-link:
 	$(VLINT) --top-module ldr_link_lint $(LINK_RTL) dv/link/ldr_link_lint.sv
