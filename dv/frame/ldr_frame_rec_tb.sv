@@ -13,6 +13,7 @@ module ldr_frame_rec_tb;
   localparam longint LastSub = Frame / Beacon - 1;
   localparam logic [FrameNumW-1:0] RemoteFrame = 16'd37;
   localparam int WatchdogCycles = 8 * FrameCycles;
+  localparam longint EvalPos = 128;  // coarse round applied in this cycle of a sub-frame
 
   string                                    scenario;
   logic                                     clk;
@@ -22,6 +23,7 @@ module ldr_frame_rec_tb;
   ctrl_kind_e [NumLinks-1:0]                kind;
   logic       [NumLinks-1:0][          3:0] state;
   logic       [NumLinks-1:0][SubframeW-1:0] subframe;
+  logic       [NumLinks-1:0][FrameNumW-1:0] remote_frame;
 
   ldr_cfg_if cfg ();
   ldr_marker_if mk[NumLinks] ();
@@ -35,7 +37,7 @@ module ldr_frame_rec_tb;
   for (genvar l = 0; l < NumLinks; l++) begin : g_link
     assign mk[l].arrive = arrive[l];
     assign mk[l].kind = kind[l];
-    assign mk[l].frame = RemoteFrame;
+    assign mk[l].frame = remote_frame[l];
     assign mk[l].state = state[l];
     assign mk[l].subframe = subframe[l];
     assign mk[l].aligned = 1'b1;
@@ -78,6 +80,39 @@ module ldr_frame_rec_tb;
     arrive[link] = 1'b1;
     @(negedge clk);
     arrive[link] = 1'b0;
+  endtask
+
+  // A remote whose edge lies at local cycle edge_cycle sends the beacon of its sub-frame g,
+  // counted from that edge across frames, to arrive Comp cycles later.
+  task automatic beacon_from(int link, longint edge_cycle, longint g);
+    longint subframes;
+    subframes = Frame / Beacon;
+    wait_until(edge_cycle + g * Beacon + Comp);
+    remote_frame[link] = RemoteFrame + FrameNumW'(g / subframes);
+    deliver(link, CtrlBeacon, StateCoarse, g % subframes);
+  endtask
+
+  // Coarse round model: own edge 0 and three offsets, a missing one counting as 0, move the
+  // frame by the midpoint of the middle two, rounded down.
+  function automatic longint round_jump(longint values[4]);
+    longint sorted[4];
+    sorted = values;
+    sorted.sort();
+    return (sorted[1] + sorted[2]) >>> 1;
+  endfunction
+
+  // two coarse beacons from one remote edge in the same cycle
+  task automatic deliver_pair(int link_a, int link_b);
+    kind[link_a] = CtrlBeacon;
+    kind[link_b] = CtrlBeacon;
+    state[link_a] = StateCoarse;
+    state[link_b] = StateCoarse;
+    subframe[link_a] = '0;
+    subframe[link_b] = '0;
+    arrive[link_a] = 1'b1;
+    arrive[link_b] = 1'b1;
+    @(negedge clk);
+    arrive = '0;
   endtask
 
   // CHECKS
@@ -144,6 +179,7 @@ module ldr_frame_rec_tb;
     kind = {NumLinks{CtrlBeacon}};
     state = '0;
     subframe = '0;
+    remote_frame = {NumLinks{RemoteFrame}};
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -182,6 +218,36 @@ module ldr_frame_rec_tb;
         wait_until(second);
         deliver(2, CtrlBeacon, StateCoarse, 0);
         check_state(StateAnnounce, second + Frame);
+      end
+
+      // An offset that arrives in the cycle of a coarse jump must be stored relative to the
+      // moved edge. Remotes sit 20 and 200 cycles after the joined edge, and link 2 sits
+      // EvalPos - Comp after it, so that its sub-frame 1 beacon arrives in the cycle that
+      // applies the second round. Its value then enters the middle two of the third round.
+      // The check stops before the fourth round, which still counts the stale offsets.
+      "coarse_jump": begin
+        longint values[4];
+        longint jump_a;
+        longint jump_b;
+        longint late;
+        edge_cycle = first - Comp;
+        late = EvalPos - Comp;
+        wait_until(first);
+        deliver_pair(0, 1);
+
+        beacon_from(1, edge_cycle + 200, 0);
+        beacon_from(0, edge_cycle + 20, 1);
+        values = '{0, 20, 200, 0};
+        jump_a = round_jump(values);
+        beacon_from(2, edge_cycle + late, 1);
+        beacon_from(1, edge_cycle + 200, 1);
+        beacon_from(0, edge_cycle + 20, 2);
+        values = '{0, 20 - jump_a, 200 - jump_a, late - jump_a};
+        jump_b = round_jump(values);
+
+        first = edge_cycle + jump_a + 2 * Beacon + EvalPos + 8;
+        second = edge_cycle + jump_a + jump_b + 3 * Beacon + EvalPos - 8;
+        check_follows(edge_cycle + jump_a + jump_b, first, second, 1'b0);
       end
 
       default: $fatal(1, "unknown scenario %s", scenario);
