@@ -14,6 +14,8 @@ module ldr_frame_rec_tb;
   localparam logic [FrameNumW-1:0] RemoteFrame = 16'd37;
   localparam int WatchdogCycles = 8 * FrameCycles;
   localparam longint EvalPos = 128;  // coarse round applied in this cycle of a sub-frame
+  localparam longint DecideAt = 96;  // slack and support decided at this position
+  localparam longint LonelyLimit = 4;  // locked frames without support before listening
 
   string                                    scenario;
   logic                                     clk;
@@ -248,6 +250,42 @@ module ldr_frame_rec_tb;
         first = edge_cycle + jump_a + 2 * Beacon + EvalPos + 8;
         second = edge_cycle + jump_a + jump_b + 3 * Beacon + EvalPos - 8;
         check_follows(edge_cycle + jump_a + jump_b, first, second, 1'b0);
+      end
+
+      // The running pair of record_markers goes silent after the join. Every locked frame
+      // then decides with no support, and the fourth such decision drops the frame.
+      "lonely": begin
+        longint position;
+        second = first + 3;
+        edge_cycle = second - Comp;
+        wait_until(first);
+        deliver(1, CtrlMarker, StateLocked, 0);
+        wait_until(second);
+        deliver(2, CtrlMarker, StateLocked, 0);
+        check_follows(edge_cycle, second + 8, edge_cycle + Frame + 1, 1'b1);
+
+        while (cycle < edge_cycle + LonelyLimit * Frame + DecideAt) begin
+          position = cycle - edge_cycle;
+          if (!tbase.running || tbase.tx_state != StateLocked
+              || tbase.frame_edge != (position % Frame == 0)
+              || (tbase.active && tbase.slot != SlotW'(position % Frame))
+              || tbase.frame != RemoteFrame + FrameNumW'(position / Frame)) begin
+            $fatal(1, "%s: cycle %0d, position %0d, state %0d running %0d edge %0d slot %0d %s",
+                   scenario, cycle, position, tbase.tx_state, tbase.running, tbase.frame_edge,
+                   tbase.slot, "while locked without support");
+          end
+          @(negedge clk);
+        end
+
+        wait_until(edge_cycle + LonelyLimit * Frame + DecideAt + 4);
+        while (cycle < edge_cycle + LonelyLimit * Frame + DecideAt + Frame / 2) begin
+          if (tbase.running || tbase.active || tbase.tx_state != StateListen
+              || tbase.tx_ctrl != CtrlIdle) begin
+            $fatal(1, "%s: cycle %0d, state %0d running %0d ctrl %0d, expected to listen",
+                   scenario, cycle, tbase.tx_state, tbase.running, tbase.tx_ctrl);
+          end
+          @(negedge clk);
+        end
       end
 
       default: $fatal(1, "unknown scenario %s", scenario);

@@ -11,7 +11,7 @@ FRAME_RUN := +verilator+rand+reset+2
 FRAME_CASES_512 := clean:1 clean:2 clean:3 clean:4 silent:5 silent:6 twofaced:7 twofaced:8 \
                    spread:9 circle:10 skewed:11 latejoin:12 latejoin_twofaced:13
 FRAME_CASES_4096 := circle:21 twofaced:22
-FRAME_REC_CASES := record_hold record_markers record_expire coarse_jump
+FRAME_REC_CASES := record_hold record_markers record_expire coarse_jump lonely
 
 .PHONY: test-frame formal-frame lint-frame
 TESTS += test-frame
