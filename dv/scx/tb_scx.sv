@@ -135,6 +135,126 @@ module tb_scx;
       .agree_rec_i  (agree_rec)
   );
 
+  // DROP SATURATION BENCH
+  // The four-channel run drops a few hundred words, far from the 16-bit limit of a drop
+  // count. A stream block of its own is therefore held full and offered a whole delivery
+  // in every cycle until its counts saturate.
+  localparam int unsigned DropLimit = 65535;
+
+  logic                                              sat_rst_n;
+  logic                                              sat_deliver;
+  logic                                              sat_restart;
+  logic    [         NumChannels-1:0]                sat_exclude;
+  record_t [         NumChannels-1:0]                sat_agreed;
+  logic    [         NumChannels-1:0][ErrCountW-1:0] sat_drop_count;
+  logic    [StreamWordsPerRecord-1:0]                sat_take_valid;
+  logic    [StreamWordsPerRecord-1:0][    DataW-1:0] sat_take_data;
+  logic    [StreamWordsPerRecord-1:0][    StrbW-1:0] sat_take_keep;
+  logic    [StreamWordsPerRecord-1:0]                sat_take_last;
+
+  ldr_axis_if sat_s_axis ();
+  ldr_axis_if sat_m_axis ();
+
+  assign sat_s_axis.tdata = '0;
+  assign sat_s_axis.tkeep = '0;
+  assign sat_s_axis.tlast = 1'b0;
+  assign sat_s_axis.tid = '0;
+  assign sat_s_axis.tvalid = 1'b0;
+  assign sat_m_axis.tready = 1'b0;
+
+  ldr_scx_stream u_sat_stream (
+      .clk_i        (clk),
+      .rst_ni       (sat_rst_n),
+      .active_i     (1'b1),
+      .cluster_run_i(1'b1),
+      .restart_i    (sat_restart),
+      .take_i       (1'b0),
+      .take_valid_o (sat_take_valid),
+      .take_data_o  (sat_take_data),
+      .take_keep_o  (sat_take_keep),
+      .take_last_o  (sat_take_last),
+      .deliver_i    (sat_deliver),
+      .exclude_i    (sat_exclude),
+      .agreed_i     (sat_agreed),
+      .drop_count_o (sat_drop_count),
+      .s_axis       (sat_s_axis),
+      .m_axis       (sat_m_axis)
+  );
+
+  initial begin
+    sat_rst_n   = 1'b0;
+    sat_deliver = 1'b0;
+    sat_restart = 1'b0;
+    sat_exclude = '0;
+    sat_agreed  = '0;
+  end
+
+  // Source 3 is excluded, so its words are neither pushed nor counted.
+  task automatic run_drop_saturation();
+    int unsigned expected[NumChannels];
+    int unsigned level;
+    int unsigned deliveries;
+    int unsigned after_limit;
+
+    @(negedge clk);
+    sat_rst_n   = 1'b0;
+    sat_exclude = 4'b1000;
+    for (int src = 0; src < NumChannels; src++) begin
+      sat_agreed[src] = '0;
+      sat_agreed[src].valid0 = 1'b1;
+      sat_agreed[src].valid1 = 1'b1;
+      sat_agreed[src].data0 = DataW'(64'h5A00_0000_0000_0000 + 64'(src));
+      sat_agreed[src].data1 = DataW'(64'hA500_0000_0000_0000 + 64'(src));
+      expected[src] = 0;
+    end
+    @(negedge clk);
+    sat_rst_n = 1'b1;
+    sat_deliver = 1'b1;
+    level = 0;
+    deliveries = 0;
+    after_limit = 0;
+
+    while (after_limit < 3) begin
+      int unsigned rank;
+      @(negedge clk);
+      deliveries++;
+      rank = 0;
+      for (int j = 0; j < 2 * NumChannels; j++) begin
+        if (!sat_exclude[j/2]) begin
+          if (rank < FifoDepth - level) begin
+            rank++;
+          end else if (expected[j/2] < DropLimit) begin
+            expected[j/2]++;
+          end
+        end
+      end
+      level += rank;
+      for (int src = 0; src < NumChannels; src++) begin
+        if (32'(sat_drop_count[src]) != expected[src]) begin
+          fail($sformatf(
+               "delivery %0d: source %0d dropped %0d, expected %0d",
+               deliveries,
+               src,
+               sat_drop_count[src],
+               expected[src]
+               ));
+        end
+      end
+      if (sat_m_axis.tvalid != (level != 0)) fail("saturation bench: FIFO level");
+      if (expected[0] == DropLimit) after_limit++;
+    end
+
+    sat_deliver = 1'b0;
+    sat_restart = 1'b1;
+    @(negedge clk);
+    sat_restart = 1'b0;
+    if (sat_drop_count != '0 || sat_m_axis.tvalid) begin
+      fail("saturation bench: drop counts or FIFO not cleared by a restart");
+    end
+    $display("drop saturation: %0d deliveries, counts %0d %0d %0d %0d", deliveries, expected[0],
+             expected[1], expected[2], expected[3]);
+  endtask
+
   // CHANNEL ARITHMETIC
   function automatic int chan_on(int k, int l);
     return (k + 1 + l) % NumChannels;
@@ -719,6 +839,8 @@ module tb_scx;
       end
       drive_next();
     end
+
+    run_drop_saturation();
 
     if (n_checks == 0 || n_words_in == 0 || n_words_out == 0 || n_drops == 0 || n_lost == 0 ||
         n_excluded == 0 || n_irq == 0 || n_flushed == 0 || n_two_faced == 0) begin
