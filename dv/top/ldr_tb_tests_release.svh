@@ -116,15 +116,16 @@ function automatic longint narrow_start(input int size, input int beats, input i
   return (NarrowBase + random_word(NarrowWords - int'(span_words) + 1)) * 8 + offset;
 endfunction
 
+typedef struct {
+  bit write;
+  int size;
+  int offset;
+  int beats;
+} narrow_op_t;
+
 // One round: every size and start offset as a single write and read, narrow INCR bursts
 // and full words over the same words, in random order with reads in flight.
 function automatic void narrow_round(input longint cc);
-  typedef struct {
-    bit write;
-    int size;
-    int offset;
-    int beats;
-  } narrow_op_t;
   narrow_op_t ops[$];
 
   for (int size = 0; size < 3; size++) begin
@@ -151,9 +152,13 @@ function automatic void narrow_round(input longint cc);
     longint start;
     cc += rng_range(0, 4);
     start = narrow_start(ops[i].size, ops[i].beats, ops[i].offset);
-    if (ops[i].write) narrow_write(cc, start, ops[i].size, ops[i].beats, $sformatf("write size %0d", ops[i].size));
-    else narrow_read(cc, start, ops[i].size, ops[i].beats, $sformatf("read size %0d in flight", ops[i].size));
-    hit($sformatf("narrow %s size %0d", ops[i].write ? "write" : "read", ops[i].size));
+    if (ops[i].write) begin
+      narrow_write(cc, start, ops[i].size, ops[i].beats, $sformatf("write size %0d", ops[i].size));
+      hit($sformatf("narrow write size %0d", ops[i].size));
+    end else begin
+      narrow_read(cc, start, ops[i].size, ops[i].beats, $sformatf("read size %0d in flight", ops[i].size));
+      hit($sformatf("narrow read size %0d", ops[i].size));
+    end
   end
 endfunction
 
@@ -404,20 +409,21 @@ task automatic test_cmd_join_watchdog();
   end
   join_delay = adopted - 1 - reset_frame;
   $display("ch%0d reset in frame %0d adopted at the edge ending frame %0d", joiner, reset_frame, adopted - 1);
-  if (join_delay <= watchdog + 1) begin
+  if (join_delay < watchdog) begin
     fail($sformatf("test setup: a join %0d frames after the reset leaves no room for the watchdog", join_delay));
     return;
   end
 
-  // Second reset at the same offset, so the join falls on a known edge.
+  // Second reset at the same offset, so the join falls on a known edge. The command write
+  // is queued first, because it may fall in the frame of the reset, ahead of it.
   reset_frame += 60;
   join_edge = reset_frame + join_delay;
-  join_reset(joiner, reset_frame);
-  join_wait_frame(join_edge - watchdog);
   fault_seq++;
   word = make_command(CmdExclude, withholder, fault_seq);
+  join_wait_frame(reset_frame - 1);
   ready_cc = slot0_cc_of(join_edge - watchdog) + 100;
   tag = timed_apb_push(voters, ready_cc - 3, 1'b1, RegCmd, 32'(word));
+  join_reset(joiner, reset_frame);
   timed_apb_wait(voters, tag, ready_cc, "majority command write");
 
   // In the frame of the join edge the voters write the word again, which keeps it from
@@ -592,6 +598,7 @@ task automatic wb_lost_prepare(output longint first_frame);
   foreach (counts[c]) if (counts[c] != 0) fail($sformatf("WB_LOST[%0d] is %0d before the storm", c, counts[c]));
   fault_reg_expect(RegIrqStatus, 32'h1 << IrqBitWbLost, 32'h0, "no WB_LOST event before the storm");
   first_frame = frame_now();
+  $display("%t bank storm from frame %0d", $realtime, first_frame);
 endtask
 
 // Waits until every loss of the storm is shown, then checks the copies, the event and
@@ -621,6 +628,7 @@ task automatic test_wb_lost_scrub();
   bank = int'(rng_range(0, 3));
   fault_reg_write(RegScrub, 32'h1);
   fill_region(1024, 272);
+  $display("%t region filled in frame %0d", $realtime, frame_now());
   wb_lost_prepare(first_frame);
   bank_storm(issue_base(), bank, 1024, 4);
   fault_drain();
