@@ -385,4 +385,6 @@ Run of all 46 tests on their fixed seeds, with the bound checkers, by ``make tes
      - 33,554,432 cycles
      - 34,000,000 cycles
 
-Every test passed, and the known-failure list is empty.
+Every test of that run passed. The tests of narrow transfers, command timing and lost
+write-backs came later. ``top_narrow`` and ``top_cmd_restart_last_slot`` pass, and the
+other three are in the known-failure list with the design fault each one shows.
