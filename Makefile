@@ -11,13 +11,31 @@ export TMPDIR ?= /tmp
 VLINT := $(VERILATOR) --lint-only -Wall
 TOP_F := rtl/ldr.f
 
+# PARALLEL JOBS
+# Verilator runs its own make for every testbench, outside the jobserver, so each build
+# gets a quarter of the cores and make -j supplies the rest of the parallelism.
+NPROC ?= $(shell nproc)
+VJOBS ?= $(shell echo $$(( ($(NPROC) + 3) / 4 )))
+
+# COMPILER CACHE
+# Every testbench compiles the same Verilator runtime, and a mutant changes one line.
+export OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
+# COVERAGE BUILDS
+# Every simulation names its own coverage file. A build without coverage ignores it.
+COVERAGE ?=
+VCOV = $(if $(COVERAGE),--coverage-line --coverage-user dv/cover/ldr_cover.vlt)
+COV_FILE = +verilator+coverage+file+$(1)
+COVER_BUILD := $(BUILD)/cover
+
 TESTS :=
 FORMAL :=
 LINT :=
 
-.PHONY: all ci lint test elab formal model mutants pnr synth timing clean
+.PHONY: all ci lint test elab formal model mutants coverage pnr synth timing clean
 all: ci
-ci: lint elab test formal mutants
+ci: lint elab coverage formal mutants
 
 include $(sort $(wildcard dv/*/unit.mk))
 
@@ -36,9 +54,20 @@ elab:
 test: $(TESTS)
 formal: $(FORMAL)
 
+# COVERAGE
+# The tests run in their own build folder with coverage on. A failing test still
+# leaves its coverage for the report, and then fails the target. The top-level build
+# goes first because it is the longest.
+coverage:
+	@mkdir -p $(COVER_BUILD) && find $(COVER_BUILD) -name '*.dat' -delete
+	@status=0; \
+	$(MAKE) -k BUILD=$(COVER_BUILD) COVERAGE=1 test-top $(filter-out test-top,$(TESTS)) || status=1; \
+	$(PYTHON) dv/cover/coverage.py --build $(COVER_BUILD) || status=1; \
+	exit $$status
+
 # MUTANTS
 mutants:
-	$(PYTHON) dv/mutants/mutants.py run
+	$(PYTHON) dv/mutants/mutants.py run --jobs $(NPROC)
 
 clean:
 	rm -rf $(BUILD)

@@ -15,16 +15,16 @@ LINT += lint-axi
 
 $(AXI_BUILD)/sim/Vldr_axi_tb: rtl/ldr_pkg.sv $(wildcard rtl/ldr_axi*.sv) rtl/chk/ldr_axi_chk.sv $(AXI_TB) rtl/ldr_enc.sv
 	@mkdir -p $(AXI_BUILD)/sim
-	$(VERILATOR) --binary --timing --assert -j 3 -O2 --x-assign unique --x-initial unique \
+	$(VERILATOR) --binary --timing --assert -j $(VJOBS) -O2 $(VCOV) --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --Mdir $(AXI_BUILD)/sim --top-module ldr_axi_tb \
 	  $(AXI_RTL) $(AXI_TB) > $(AXI_BUILD)/sim/build.log 2>&1 || (tail -40 $(AXI_BUILD)/sim/build.log; exit 1)
 
 test-axi: $(AXI_BUILD)/sim/Vldr_axi_tb
 	@set -e; n=0; for t in $(AXI_TESTS); do n=$$((n + 1)); \
-	  $(AXI_BUILD)/sim/Vldr_axi_tb +test=$$t +seed=$$n +verilator+seed+$$n $(AXI_RUN) > $(AXI_BUILD)/$$t.log 2>&1 \
+	  $(AXI_BUILD)/sim/Vldr_axi_tb +test=$$t +seed=$$n +verilator+seed+$$n $(AXI_RUN) $(call COV_FILE,$(AXI_BUILD)/$$t.dat) > $(AXI_BUILD)/$$t.log 2>&1 \
 	    || (tail -5 $(AXI_BUILD)/$$t.log; exit 1); grep -h '^PASS' $(AXI_BUILD)/$$t.log; done
 	@set -e; for s in $(AXI_RANDOM_SEEDS); do \
-	  $(AXI_BUILD)/sim/Vldr_axi_tb +test=axi_random +seed=$$s +verilator+seed+$$s $(AXI_RUN) > $(AXI_BUILD)/random_$$s.log 2>&1 \
+	  $(AXI_BUILD)/sim/Vldr_axi_tb +test=axi_random +seed=$$s +verilator+seed+$$s $(AXI_RUN) $(call COV_FILE,$(AXI_BUILD)/random_$$s.dat) > $(AXI_BUILD)/random_$$s.log 2>&1 \
 	    || (tail -5 $(AXI_BUILD)/random_$$s.log; exit 1); grep -h '^PASS' $(AXI_BUILD)/random_$$s.log; done
 
 lint-axi:

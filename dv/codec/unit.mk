@@ -5,7 +5,7 @@ LINT += lint-codec
 
 CODEC_BUILD := $(BUILD)/codec
 CODEC_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
-	--x-assign unique --x-initial unique -O2 -j 0
+	--x-assign unique --x-initial unique -O2 -j $(VJOBS) $(VCOV)
 CODEC_RTL := rtl/ldr_pkg.sv rtl/ldr_time_if.sv rtl/ldr_dec_if.sv rtl/ldr_res_if.sv -f rtl/ldr_codec.f
 CODEC_SRCS := $(CODEC_RTL) rtl/chk/ldr_codec_chk.sv dv/codec/ldr_codec_tb.sv
 
@@ -20,7 +20,7 @@ test-codec:
 	$(VERILATOR) $(CODEC_VFLAGS) --top-module ldr_codec_tb \
 		--Mdir $(CODEC_BUILD)/obj -o ldr_codec_tb $(CODEC_SRCS) > $(CODEC_BUILD)/build.log 2>&1 \
 		|| (tail -40 $(CODEC_BUILD)/build.log; exit 1)
-	$(CODEC_BUILD)/obj/ldr_codec_tb +verilator+rand+reset+2 +verilator+seed+7 +cases=dv/tests/cases \
+	$(CODEC_BUILD)/obj/ldr_codec_tb +verilator+rand+reset+2 +verilator+seed+7 +cases=dv/tests/cases $(call COV_FILE,$(CODEC_BUILD)/test.dat) \
 		| tee $(CODEC_BUILD)/test.log
 	@grep -q '^PASS codec$$' $(CODEC_BUILD)/test.log
 

@@ -5,7 +5,7 @@ FAULT_RTL := $(FAULT_IFS) -f rtl/ldr_fault.f
 FAULT_DEPS := rtl/ldr_pkg.sv $(wildcard rtl/ldr_*_if.sv) $(wildcard rtl/ldr_fault*.sv) \
   rtl/chk/ldr_fault_chk.sv dv/fault/tb_fault.sv dv/fault/tb_fault_pair.sv \
   dv/fault/ldr_fault_wrap.sv dv/fault/ldr_fault_fv.sv
-FAULT_VFLAGS := --binary --timing --assert -j 3 -O2 --x-assign unique --x-initial unique \
+FAULT_VFLAGS := --binary --timing --assert -j $(VJOBS) -O2 $(VCOV) --x-assign unique --x-initial unique \
   -Wno-lint -Wno-style
 FAULT_RUN := +verilator+rand+reset+2
 
@@ -39,7 +39,7 @@ test-fault: $(foreach c,$(FAULT_CONFIGS),$(FAULT_BUILD)/$(firstword $(subst :, ,
 	  name=$${c%%:*}; seeds=$${c##*:}; \
 	  for s in $${seeds//,/ }; do \
 	    log=$(FAULT_BUILD)/$$name/seed_$$s.log; \
-	    $(FAULT_BUILD)/$$name/Vtb_fault +verilator+seed+$$s $(FAULT_RUN) > $$log 2>&1 \
+	    $(FAULT_BUILD)/$$name/Vtb_fault +verilator+seed+$$s $(FAULT_RUN) $(call COV_FILE,$${log%.log}.dat) > $$log 2>&1 \
 	      || (tail -5 $$log; exit 1); \
 	    grep -q '^PASS' $$log || (tail -5 $$log; exit 1); \
 	    echo "$$(grep -h '^PASS' $$log) seed $$s"; \
@@ -47,7 +47,7 @@ test-fault: $(foreach c,$(FAULT_CONFIGS),$(FAULT_BUILD)/$(firstword $(subst :, ,
 	done
 	@set -e; for s in $(FAULT_PAIR_SEEDS); do \
 	  log=$(FAULT_BUILD)/pair/seed_$$s.log; \
-	  $(FAULT_BUILD)/pair/Vtb_fault_pair +verilator+seed+$$s $(FAULT_RUN) > $$log 2>&1 \
+	  $(FAULT_BUILD)/pair/Vtb_fault_pair +verilator+seed+$$s $(FAULT_RUN) $(call COV_FILE,$${log%.log}.dat) > $$log 2>&1 \
 	    || (tail -5 $$log; exit 1); \
 	  grep -q '^PASS' $$log || (tail -5 $$log; exit 1); \
 	  echo "$$(grep -h '^PASS' $$log) seed $$s"; \

@@ -4,7 +4,7 @@ FRAME_RTL := rtl/ldr_pkg.sv rtl/ldr_time_if.sv rtl/ldr_cfg_if.sv rtl/ldr_marker_
              -f rtl/ldr_frame.f rtl/chk/ldr_frame_chk.sv
 FRAME_TBFLAGS := --binary --timing --assert --timescale 1ns/1fs -Wall -Wno-fatal \
                  -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL --x-assign unique --x-initial unique \
-                 -O2 -j 3
+                 -O2 -j $(VJOBS) $(VCOV)
 FRAME_RUN := +verilator+rand+reset+2
 
 # scenario:seed pairs run at 512 cycles a frame, then the 4,096-cycle runs
@@ -52,7 +52,7 @@ $(FRAME_DIR)/rec512/Vldr_frame_rec_tb $(FRAME_DIR)/rec4096/Vldr_frame_rec_tb: \
 $(FRAME_DIR)/skew/Vldr_frame_skew_tb: rtl/ldr_frame_pkg.sv rtl/ldr_frame_slack.sv \
     dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_tb.sv
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-DECLFILENAME -O2 -j 3 \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-DECLFILENAME -O2 -j $(VJOBS) $(VCOV) \
 	    --top-module ldr_frame_skew_tb -Mdir $(@D) rtl/ldr_pkg.sv rtl/ldr_frame_pkg.sv \
 	    rtl/ldr_frame_slack.sv dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_tb.sv \
 	    > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
@@ -67,19 +67,22 @@ $(FRAME_DIR)/locked/Vldr_frame_rtl_fv_tb: rtl/ldr_frame.f $(wildcard rtl/ldr_fra
 test-frame: $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb \
     $(FRAME_DIR)/rec512/Vldr_frame_rec_tb $(FRAME_DIR)/rec4096/Vldr_frame_rec_tb \
     $(FRAME_DIR)/skew/Vldr_frame_skew_tb $(FRAME_DIR)/locked/Vldr_frame_rtl_fv_tb
-	@set -eo pipefail; $(FRAME_DIR)/skew/Vldr_frame_skew_tb | grep -v '^- '
+	@set -eo pipefail; $(FRAME_DIR)/skew/Vldr_frame_skew_tb $(call COV_FILE,$(FRAME_DIR)/skew/run.dat) | grep -v '^- '
 	@set -eo pipefail; for s in 1 2 3; do \
-	  $(FRAME_DIR)/locked/Vldr_frame_rtl_fv_tb $(FRAME_RUN) +seed=$$s | grep -v '^- '; done
+	  $(FRAME_DIR)/locked/Vldr_frame_rtl_fv_tb $(FRAME_RUN) +seed=$$s \
+	    $(call COV_FILE,$(FRAME_DIR)/locked/seed_$$s.dat) | grep -v '^- '; done
 	@set -eo pipefail; for f in 512 4096; do for c in $(FRAME_REC_CASES); do \
-	  $(FRAME_DIR)/rec$$f/Vldr_frame_rec_tb $(FRAME_RUN) +scenario=$$c | grep -v '^- '; \
+	  $(FRAME_DIR)/rec$$f/Vldr_frame_rec_tb $(FRAME_RUN) +scenario=$$c \
+	    $(call COV_FILE,$(FRAME_DIR)/rec$$f/$$c.dat) | grep -v '^- '; \
 	done; done
 	@set -eo pipefail; for c in $(FRAME_CASES_512); do \
 	  $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} \
-	    +scenario=$${c%:*} +seed=$${c#*:} | grep -v '^- '; done
+	    +scenario=$${c%:*} +seed=$${c#*:} $(call COV_FILE,$(FRAME_DIR)/f512/$${c%:*}_$${c#*:}.dat) | grep -v '^- '; done
 	@set -eo pipefail; for c in $(FRAME_CASES_4096); do \
 	  $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} \
-	    +scenario=$${c%:*} +seed=$${c#*:} | grep -v '^- '; done
+	    +scenario=$${c%:*} +seed=$${c#*:} $(call COV_FILE,$(FRAME_DIR)/f4096/$${c%:*}_$${c#*:}.dat) | grep -v '^- '; done
 	@set -eo pipefail; for s in 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15; do \
 	  for c in sweep sweep_twofaced; do \
 	    $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +scenario=$$c +signs=$$s \
-	      +seed=$$((30 + s)) +frames=12 | grep -v '^- '; done; done
+	      +seed=$$((30 + s)) +frames=12 \
+	      $(call COV_FILE,$(FRAME_DIR)/f4096/$${c}_$$s.dat) | grep -v '^- '; done; done

@@ -12,20 +12,20 @@ LINT += lint-link
 .PHONY: test-link lint-link
 $(LINK_BUILD)/Vldr_link_tb: $(LINK_TB) rtl/ldr_link.f $(shell sed 's/^-f //' rtl/ldr_link.f 2>/dev/null)
 	@mkdir -p $(LINK_BUILD)
-	$(VERILATOR) --binary --timing --assert -j 3 $(VFLAGS) --sched-zero-delay -Wno-DECLFILENAME \
+	$(VERILATOR) --binary --timing --assert -j $(VJOBS) $(VFLAGS) $(VCOV) --sched-zero-delay -Wno-DECLFILENAME \
 		-Wno-TIMESCALEMOD --top-module ldr_link_tb --Mdir $(LINK_BUILD)/obj \
 		-o ../Vldr_link_tb $(LINK_RTL) $(LINK_TB) > $(LINK_BUILD)/build.log 2>&1 \
 		|| (cat $(LINK_BUILD)/build.log; exit 1)
 
 test-link: $(LINK_BUILD)/Vldr_link_tb
-	$(LINK_RUN) +verilator+seed+11 +scenario=traffic
-	$(LINK_RUN) +verilator+seed+12 +scenario=latency
-	$(LINK_RUN) +verilator+seed+13 +scenario=margin_ahead
-	$(LINK_RUN) +verilator+seed+14 +scenario=margin_behind
-	$(LINK_RUN) +verilator+seed+15 +scenario=marker_gap
-	$(LINK_RUN) +verilator+seed+16 +scenario=control_loss
-	$(LINK_RUN) +verilator+seed+17 +scenario=short_reset
-	$(LINK_RUN) +verilator+seed+18 +scenario=payloads
+	$(LINK_RUN) +verilator+seed+11 +scenario=traffic $(call COV_FILE,$(LINK_BUILD)/traffic.dat)
+	$(LINK_RUN) +verilator+seed+12 +scenario=latency $(call COV_FILE,$(LINK_BUILD)/latency.dat)
+	$(LINK_RUN) +verilator+seed+13 +scenario=margin_ahead $(call COV_FILE,$(LINK_BUILD)/margin_ahead.dat)
+	$(LINK_RUN) +verilator+seed+14 +scenario=margin_behind $(call COV_FILE,$(LINK_BUILD)/margin_behind.dat)
+	$(LINK_RUN) +verilator+seed+15 +scenario=marker_gap $(call COV_FILE,$(LINK_BUILD)/marker_gap.dat)
+	$(LINK_RUN) +verilator+seed+16 +scenario=control_loss $(call COV_FILE,$(LINK_BUILD)/control_loss.dat)
+	$(LINK_RUN) +verilator+seed+17 +scenario=short_reset $(call COV_FILE,$(LINK_BUILD)/short_reset.dat)
+	$(LINK_RUN) +verilator+seed+18 +scenario=payloads $(call COV_FILE,$(LINK_BUILD)/payloads.dat)
 
 lint-link:
 	$(VLINT) --top-module ldr_link_lint $(LINK_RTL) dv/link/ldr_link_lint.sv

@@ -4,7 +4,7 @@ REGS_IFS := $(filter-out -f rtl/ldr_units.f rtl/ldr_top.sv,$(shell cat rtl/ldr.f
 REGS_RTL := $(REGS_IFS) -f rtl/ldr_regs.f
 REGS_DEPS := rtl/ldr_pkg.sv $(wildcard rtl/ldr_*_if.sv) $(wildcard rtl/ldr_regs*.sv) \
   rtl/chk/ldr_regs_chk.sv dv/regs/ldr_regs_wrap.sv dv/regs/tb_regs.sv
-REGS_VFLAGS := --binary --timing --assert -j 3 -O2 --x-assign unique --x-initial unique \
+REGS_VFLAGS := --binary --timing --assert -j $(VJOBS) -O2 $(VCOV) --x-assign unique --x-initial unique \
   -Wno-lint -Wno-style --top-module tb_regs
 REGS_RUN := +verilator+rand+reset+2
 
@@ -37,7 +37,7 @@ test-regs: regs-header $(foreach c,$(REGS_CONFIGS),$(REGS_BUILD)/$(firstword $(s
 	  name=$${c%%:*}; seeds=$${c##*:}; \
 	  for s in $${seeds//,/ }; do \
 	    log=$(REGS_BUILD)/$$name/seed_$$s.log; \
-	    $(REGS_BUILD)/$$name/Vtb_regs +verilator+seed+$$s $(REGS_RUN) > $$log 2>&1 \
+	    $(REGS_BUILD)/$$name/Vtb_regs +verilator+seed+$$s $(REGS_RUN) $(call COV_FILE,$${log%.log}.dat) > $$log 2>&1 \
 	      || (tail -5 $$log; exit 1); \
 	    grep -q '^PASS tb_regs' $$log || (tail -5 $$log; exit 1); \
 	    grep -q '^FAIL' $$log && (tail -5 $$log; exit 1); \

@@ -35,6 +35,10 @@ TESTS = [
 
 SIM_ARGS = ["+verilator+rand+reset+2"]
 
+# Wall-clock seconds of each test in a plain build, to start the longest first when the
+# build folder has no times of its own. Unlisted tests take a tenth of their limit.
+SECONDS = {}
+
 
 def load_lists(folder):
     """Further tests from dv/top/tests_*.lst, one 'name frame seed limit' line each."""
@@ -49,6 +53,16 @@ def load_lists(folder):
                     raise SystemExit(f"{path}: cannot parse '{line.strip()}'")
                 tests.append((fields[0], int(fields[1]), int(fields[2]), int(fields[3])))
     return tests
+
+
+def load_seconds(path):
+    seconds = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                name, _, value = line.partition("\t")
+                seconds[name] = float(value)
+    return seconds
 
 
 def load_known(path):
@@ -69,7 +83,9 @@ def run_one(build, name, frame, seed, limit):
     binary = os.path.join(build, f"frame{frame}", "ldr_tb_top")
     test = "top_throughput" if name == "top_throughput_full" else name
     log_path = os.path.join(build, "logs", f"{name}.log")
-    args = [binary, f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}"] + SIM_ARGS
+    coverage = os.path.join(build, "logs", f"{name}.dat")
+    args = [binary, f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}",
+            f"+verilator+coverage+file+{coverage}"] + SIM_ARGS
     start = time.time()
     try:
         result = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=limit,
@@ -113,6 +129,10 @@ def main():
             print(f"known-failure list names no test {name}")
             return 1
 
+    # longest first, by the last run's times where there are any
+    history = load_seconds(os.path.join(options.build, "logs", "seconds.tsv"))
+    selected.sort(key=lambda t: -history.get(t[0], SECONDS.get(t[0], t[3] / 10)))
+
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = [pool.submit(run_one, options.build, *t) for t in selected]
@@ -120,6 +140,8 @@ def main():
             results.append(future.result())
     order = [t[0] for t in TESTS]
     results.sort(key=lambda r: order.index(r[0]))
+    with open(os.path.join(options.build, "logs", "seconds.tsv"), "w", encoding="utf-8") as handle:
+        handle.writelines(f"{r[0]}\t{r[5]:.0f}\n" for r in results)
 
     passed = failed = known_failed = 0
     for name, _, ok, reason, _, seconds in results:

@@ -6,7 +6,7 @@ SCRUB_SIM_RTL := $(SCRUB_RTL) -f rtl/ldr_share.f rtl/chk/ldr_share_chk.sv rtl/ch
 SCRUB_DEPS := rtl/ldr_pkg.sv $(wildcard rtl/ldr_*_if.sv) $(wildcard rtl/ldr_scrub*.sv) \
   $(wildcard rtl/ldr_share*.sv) rtl/ldr_sram.sv rtl/ldr_enc.sv rtl/chk/ldr_scrub_chk.sv \
   dv/scrub/tb_scrub.sv
-SCRUB_VFLAGS := --binary --timing --assert -j 3 -O2 --x-assign unique --x-initial unique \
+SCRUB_VFLAGS := --binary --timing --assert -j $(VJOBS) -O2 $(VCOV) --x-assign unique --x-initial unique \
   -Wno-lint -Wno-style --top-module tb_scrub
 SCRUB_RUN := +verilator+rand+reset+2
 
@@ -32,7 +32,7 @@ test-scrub: $(foreach c,$(SCRUB_CONFIGS),$(SCRUB_BUILD)/$(firstword $(subst :, ,
 	  name=$${c%%:*}; seeds=$${c##*:}; \
 	  for s in $${seeds//,/ }; do \
 	    log=$(SCRUB_BUILD)/$$name/seed_$$s.log; \
-	    $(SCRUB_BUILD)/$$name/Vtb_scrub +seed=$$s +verilator+seed+$$s $(SCRUB_RUN) > $$log 2>&1 \
+	    $(SCRUB_BUILD)/$$name/Vtb_scrub +seed=$$s +verilator+seed+$$s $(SCRUB_RUN) $(call COV_FILE,$${log%.log}.dat) > $$log 2>&1 \
 	      || (tail -5 $$log; exit 1); \
 	    grep -q '^PASS' $$log || (tail -5 $$log; exit 1); \
 	    grep -h '^METRIC' $$log | sed "s/^/$$name seed $$s /"; \

@@ -6,7 +6,7 @@ SCX_DEPS := rtl/ldr_pkg.sv $(wildcard rtl/ldr_*_if.sv) $(wildcard rtl/ldr_scx*.s
   rtl/chk/ldr_scx_chk.sv dv/scx/ldr_scx_wrap.sv dv/scx/ldr_scx_agree_chk.sv dv/scx/tb_scx.sv
 SCX_TB_SRC := rtl/chk/ldr_scx_chk.sv dv/scx/ldr_scx_wrap.sv dv/scx/ldr_scx_agree_chk.sv \
   dv/scx/tb_scx.sv
-SCX_VFLAGS := --binary --timing --assert -j 3 -O2 --x-assign unique --x-initial unique \
+SCX_VFLAGS := --binary --timing --assert -j $(VJOBS) -O2 $(VCOV) --x-assign unique --x-initial unique \
   -Wno-lint -Wno-style --top-module tb_scx
 SCX_RUN := +verilator+rand+reset+2
 
@@ -31,7 +31,7 @@ test-scx: $(foreach c,$(SCX_CONFIGS),$(SCX_BUILD)/$(firstword $(subst :, ,$(c)))
 	  name=$${c%%:*}; seeds=$${c##*:}; \
 	  for s in $${seeds//,/ }; do \
 	    log=$(SCX_BUILD)/$$name/seed_$$s.log; \
-	    $(SCX_BUILD)/$$name/Vtb_scx +verilator+seed+$$s $(SCX_RUN) > $$log 2>&1 \
+	    $(SCX_BUILD)/$$name/Vtb_scx +verilator+seed+$$s $(SCX_RUN) $(call COV_FILE,$${log%.log}.dat) > $$log 2>&1 \
 	      || (tail -5 $$log; exit 1); \
 	    grep -q '^PASS' $$log || (tail -5 $$log; exit 1); \
 	    echo "$$(grep -h '^PASS' $$log) seed $$s"; \

@@ -6,7 +6,7 @@ SHARE_RTL := $(SHARE_IFS) -f rtl/ldr_share.f
 SHARE_ASAP7 := -DLDR_ASAP7 syn/fakeram7_2048x39.sv
 SHARE_DEPS := rtl/ldr_pkg.sv $(wildcard rtl/ldr_*_if.sv) rtl/ldr_sram.sv $(wildcard rtl/ldr_share*.sv) \
   rtl/chk/ldr_share_chk.sv syn/fakeram7_2048x39.sv dv/share/tb_share.sv
-SHARE_VFLAGS := --binary --timing --assert -j 0 -O2 --x-assign unique --x-initial unique \
+SHARE_VFLAGS := --binary --timing --assert -j $(VJOBS) -O2 $(VCOV) --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_share
 SHARE_RUN := +verilator+rand+reset+2
 
@@ -31,7 +31,7 @@ test-share: $(foreach c,$(SHARE_CONFIGS),$(SHARE_BUILD)/$(firstword $(subst :, ,
 	  name=$${c%%:*}; seeds=$${c##*:}; \
 	  for s in $${seeds//,/ }; do \
 	    log=$(SHARE_BUILD)/$$name/seed_$$s.log; \
-	    $(SHARE_BUILD)/$$name/Vtb_share +verilator+seed+$$s $(SHARE_RUN) > $$log 2>&1 \
+	    $(SHARE_BUILD)/$$name/Vtb_share +verilator+seed+$$s $(SHARE_RUN) $(call COV_FILE,$${log%.log}.dat) > $$log 2>&1 \
 	      || (tail -5 $$log; exit 1); \
 	    grep -q '^PASS' $$log || (tail -5 $$log; exit 1); \
 	    echo "$$(grep -h '^PASS' $$log) $$name seed $$s"; \

@@ -3,10 +3,12 @@ TESTS += test-top
 TOP_TB_SRC := dv/top/ldr_tb_pkg.sv dv/common/ldr_phy_model.sv dv/top/ldr_tb_clock.sv \
   dv/top/ldr_tb_frame_mon.sv dv/top/ldr_tb_link_probe.sv dv/top/ldr_tb_axi_bfm.sv \
   dv/top/ldr_tb_axis_bfm.sv dv/top/ldr_tb_apb_bfm.sv dv/top/ldr_tb_fault_pkg.sv dv/top/ldr_tb_top.sv
-TOP_TB_DEPS := $(TOP_TB_SRC) $(wildcard dv/top/*.svh rtl/*.sv rtl/*.f rtl/chk/*.sv)
+TOP_TB_DEPS := $(TOP_TB_SRC) $(wildcard dv/top/*.svh rtl/*.sv rtl/*.f rtl/chk/*.sv dv/cover/*)
+TOP_TB_COVER := $(if $(COVERAGE),dv/cover/ldr_cover_axi.sv dv/cover/ldr_cover_scrub.sv \
+  dv/cover/ldr_cover_sram.sv dv/cover/ldr_cover_bind.sv)
 # Loops are not unrolled, because every test task is inlined into one function and unrolled
 # channel loops inside it make that function too large to compile in reasonable time.
-TOP_TB_FLAGS := --main --exe --timing --assert -j 3 -O2 --unroll-count 1 --x-assign unique --x-initial unique \
+TOP_TB_FLAGS := --main --exe --timing --assert -j $(VJOBS) -O2 $(VCOV) --unroll-count 1 --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Idv/top --top-module ldr_tb_top -GWordsLog2=12
 
 # The root file holds the test sequencer, one coroutine of about 190,000 lines, which
@@ -20,12 +22,12 @@ TOP_TB_MAKE = $(MAKE) --no-print-directory -C $(BUILD)/top/frame$* -f Vldr_tb_to
 $(BUILD)/top/frame%/ldr_tb_top: $(TOP_TB_DEPS)
 	@mkdir -p $(BUILD)/top
 	{ $(VERILATOR) $(TOP_TB_FLAGS) -GFrameCycles=$* --Mdir $(BUILD)/top/frame$* -o ldr_tb_top \
-	    -f $(TOP_F) -f rtl/ldr_chk.f $(TOP_TB_SRC) && \
+	    -f $(TOP_F) -f rtl/ldr_chk.f $(TOP_TB_SRC) $(TOP_TB_COVER) && \
 	  $(TOP_TB_MAKE) Vldr_tb_top__pch.h.fast.gch && \
 	  $(TOP_TB_MAKE) OPT_FAST=-O0 VK_PCH_I_FAST= $(TOP_TB_ROOT).o && \
-	  $(TOP_TB_MAKE) -j 3 ldr_tb_top; } > $(BUILD)/top/build$*.log 2>&1 || \
+	  $(TOP_TB_MAKE) ldr_tb_top; } > $(BUILD)/top/build$*.log 2>&1 || \
 	  { tail -40 $(BUILD)/top/build$*.log; exit 1; }
 
 .PHONY: test-top
 test-top: $(BUILD)/top/frame512/ldr_tb_top $(BUILD)/top/frame4096/ldr_tb_top
-	$(PYTHON) dv/scripts/ldr_top_tests.py --build $(BUILD)/top --known dv/top/known_failures.txt
+	$(PYTHON) dv/scripts/ldr_top_tests.py --build $(BUILD)/top --known dv/top/known_failures.txt --jobs $(NPROC)

@@ -4,7 +4,7 @@ XSCHED_IFS := $(filter-out -f rtl/ldr_units.f rtl/ldr_top.sv,$(shell cat rtl/ldr
 XSCHED_RTL := $(XSCHED_IFS) -f rtl/ldr_xsched.f
 XSCHED_DEPS := rtl/ldr_pkg.sv $(wildcard rtl/ldr_*_if.sv) $(wildcard rtl/ldr_xsched*.sv) \
   rtl/chk/ldr_xsched_chk.sv dv/xsched/tb_xsched.sv
-XSCHED_VFLAGS := --binary --timing --assert -j 0 -O2 --x-assign unique --x-initial unique \
+XSCHED_VFLAGS := --binary --timing --assert -j $(VJOBS) -O2 $(VCOV) --x-assign unique --x-initial unique \
   -Wno-lint -Wno-style --top-module tb_xsched
 XSCHED_RUN := +verilator+rand+reset+2
 
@@ -30,7 +30,7 @@ test-xsched: $(foreach c,$(XSCHED_CONFIGS),$(XSCHED_BUILD)/$(firstword $(subst :
 	  name=$${c%%:*}; seeds=$${c##*:}; \
 	  for s in $${seeds//,/ }; do \
 	    log=$(XSCHED_BUILD)/$$name/seed_$$s.log; \
-	    $(XSCHED_BUILD)/$$name/Vtb_xsched +verilator+seed+$$s $(XSCHED_RUN) > $$log 2>&1 \
+	    $(XSCHED_BUILD)/$$name/Vtb_xsched +verilator+seed+$$s $(XSCHED_RUN) $(call COV_FILE,$${log%.log}.dat) > $$log 2>&1 \
 	      || (tail -5 $$log; exit 1); \
 	    grep -q '^PASS' $$log || (tail -5 $$log; exit 1); \
 	    echo "$$(grep -h '^PASS' $$log) seed $$s"; \
