@@ -4,9 +4,11 @@
   mutants.py draw UNIT COUNT CONTROL
                                add COUNT rows for UNIT, CONTROL of them on control
                                lines (lines drawn with shuf)
-  mutants.py run [ID ...]      apply each row to a copy of the tree and run its test
+  mutants.py run [--jobs N] [ID ...]
+                               apply each row to a copy of the tree and run its test
 """
 import hashlib
+import os
 import re
 import shutil
 import subprocess
@@ -69,6 +71,28 @@ use sby
 depth 10
 engine smtbmc yices
 """
+
+# Every mutant build runs on one core and shares one compiler cache, since a mutant changes
+# a single line and most of its testbench compiles to the same objects.
+ENV = dict(os.environ)
+ENV.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+if shutil.which("ccache"):
+    ENV.setdefault("OBJCACHE", "ccache")
+
+# Make settings that cut a unit's tests to the first seed of its first build
+FIRST_RUN = {
+    "test-fault": ["FAULT_CONFIGS=f512:512:8:1", "FAULT_PAIR_SEEDS=1"],
+    "test-regs": ["REGS_CONFIGS=f512:512:40:1"],
+    "test-scrub": ["SCRUB_CONFIGS=w10_f512:512:10:1"],
+    "test-scx": ["SCX_CONFIGS=f512:512:64:1"],
+    "test-share": ["SHARE_CONFIGS=w10:10::1"],
+    "test-xsched": ["XSCHED_CONFIGS=f512:512:48:1"],
+}
+
+# CPU seconds of each unit's tests, to start the slow ones first
+TEST_SECONDS = {"test-scx": 145, "test-frame": 171, "test-fault": 158, "test-share": 120,
+                "test-scrub": 116, "test-regs": 102, "test-xsched": 90, "test-link": 90,
+                "test-codec": 85, "test-axi": 75}
 
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|en|full|empty|count|credit|lock)\w*")
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|localparam|typedef|"
@@ -171,10 +195,17 @@ def run_one(row):
         return row, "STALE"
     lines[index] = lines[index].replace(row["old"], row["new"])
     path.write_text("\n".join(lines) + "\n")
+    # The first seed of the first build kills most mutants. Only a survivor runs the
+    # whole target.
     log = work / "mutant.log"
     with log.open("w") as handle:
-        result = subprocess.run(["make", "-C", str(work), row["test"]],
-                                stdout=handle, stderr=subprocess.STDOUT)
+        for settings in (FIRST_RUN.get(row["test"]), []):
+            if settings is None:
+                continue
+            result = subprocess.run(["make", "-C", str(work), "NPROC=1", row["test"]] + settings,
+                                    env=ENV, stdout=handle, stderr=subprocess.STDOUT)
+            if result.returncode:
+                break
     text = log.read_text()
     if result.returncode and "Exiting due to" in text:
         # A build error is no kill.
@@ -202,10 +233,13 @@ def equivalence(row, work, mutated):
     return "EQUIVALENT" if result.returncode == 0 and "DONE (PASS" in text else "SURVIVED"
 
 
-def run(ids):
+def run(ids, jobs):
     rows = [row for row in read_table() if not ids or row["id"] in ids]
-    with ThreadPoolExecutor(max_workers=4) as pool:
-        results = list(pool.map(run_one, rows))
+    # slowest units first, so that the last workers finish together
+    order = sorted(rows, key=lambda row: -TEST_SECONDS.get(row["test"], 0))
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        verdicts = dict(zip((row["id"] for row in order), pool.map(run_one, order)))
+    results = [verdicts[row["id"]] for row in rows]
     failed = 0
     for row, verdict in results:
         waived = row["waiver"] != "-" and not row["waiver"].startswith("eqy")
@@ -221,7 +255,11 @@ if __name__ == "__main__":
     if len(sys.argv) == 5 and sys.argv[1] == "draw":
         draw(sys.argv[2], int(sys.argv[3]), int(sys.argv[4]))
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
-        sys.exit(run(sys.argv[2:]))
+        arguments = sys.argv[2:]
+        workers = os.cpu_count() or 1
+        if arguments[:1] == ["--jobs"]:
+            workers, arguments = int(arguments[1]), arguments[2:]
+        sys.exit(run(arguments, max(1, workers)))
     else:
         print(__doc__)
         sys.exit(2)
