@@ -298,6 +298,95 @@ The bound checkers of ``rtl/ldr_chk.f`` are part of this build, so every unit's
 assertions run in every top-level test. The core and receive resets of the testbench
 start asserted, so that no assertion samples the random state before the first reset.
 
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and the top-level testbench again, with
+Verilator line and branch coverage and the cover points below, in its own build folder
+(``build/cover``). Every simulation writes its own coverage file, and the files are merged
+with ``verilator_coverage``. The test verdicts, the ``METRIC`` lines and the measured
+figures print as in ``make test``, so the figures of this page can be read from either
+run. CI runs ``make ci``, which is ``lint``, ``elab``, ``coverage``, ``formal`` and
+``mutants``. The plain ``make test`` is kept for development and is not part of CI.
+
+A unit's figures count the RTL files that the mutant runner assigns to it. The top unit
+holds ``ldr_top.sv`` with the packages, interfaces and synchronizers. The bound checkers
+of ``rtl/chk`` and everything under ``dv`` never count. A line is hit when any coverage
+point on it is hit in any instance and any build. A branch is each arm of an ``if``,
+``case`` or conditional operator. Verilator places no line points on continuous
+assignments, so those count only through their conditional operators. Toggle coverage
+is not collected.
+
+The target is 90% of the lines and 90% of the branches of every unit and of the whole
+block. Rules:
+
+* An exclusion is listed in ``dv/cover/exclusions.txt`` with its lines and the reason
+  that they cannot be reached (by construction, or a parameter value that is not built).
+  Logic that the tests merely do not reach is never excluded. An excluded line that a
+  test reaches fails the target, and so does an entry that names no coverage point.
+* A unit below target that is listed in ``dv/cover/known_misses.txt`` with its figure and
+  reason prints ``KNOWN FAIL`` and does not fail the target. A listed miss that meets the
+  target fails, so the list stays current. A cover point can be listed in the same way.
+* The largest holes of every unit are written to ``build/cover/holes.txt``, and an
+  annotated copy of every source file to ``build/cover/annotated``.
+
+The cover points sit in modules under ``dv/cover`` that are bound to the top-level
+testbench and to every share SRAM. Each must be hit in the coverage run, or the target
+fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - condition, in a cluster cycle of any channel
+     - test that needs it
+   * - ``r_backpressure``
+     - RVALID high with RREADY low
+     - ``top_rw_random``
+   * - ``b_backpressure``
+     - BVALID high with BREADY low
+     - ``top_rw_random``
+   * - ``first_beat_held``
+     - RVALID of a burst's first beat high with RREADY low
+     - ``top_rw_random``
+   * - ``exact_read``
+     - a read's first beat is accepted, its word was written before, no write was open
+       at its AR handshake and no W beat was accepted since, so its window holds one
+       value only
+     - ``top_order``
+   * - ``corruption_after_read``
+     - a share SRAM row that differs from the last value the design wrote (a backdoor
+       corruption) is read, and is not written for the 512 cycles after the read
+     - ``top_fault_share``
+   * - ``scrub_last_word``
+     - a scrub read of the last word of the array, which ends a pass
+     - ``top_scrub_cover``
+   * - ``scrub_write_back``
+     - a scrub write-back accepted by the share array
+     - ``top_scrub_repair``
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Debian packages it uses (make, gcc, g++, python3 and ccache),
+fails if a tool of the machine image is missing, and runs ``make -j$(nproc) ci``. It ends
+with the line ``N passed, M failed``, counted over the verdict lines of the log. The job
+counts follow the core count:
+
+* ``make -j`` is the number of cores, and the top-level tests and mutants run that many
+  at a time.
+* Every Verilator build of a unit testbench uses a quarter of the cores, because Verilator
+  runs its own make outside the jobserver. The top-level build uses half, since
+  Verilator makes one compile unit per job and that build gates all top-level tests.
+* Every build shares one compiler cache (``build/ccache``), so the Verilator runtime is
+  compiled once per set of flags, and a mutant recompiles only the files its line
+  changes.
+
+The top-level tests start longest first, by the times of the last run in the same build
+folder, or by the table in ``dv/scripts/ldr_top_tests.py`` on a fresh one. The mutant runner
+builds each mutant on one core, runs the first seed of the unit's first build, and runs
+the unit's whole target only when that seed does not kill it.
+
 Results
 -------
 

@@ -113,11 +113,22 @@ def main():
 
     # EXCLUSIONS
     failed = 0
-    for number, (site, _) in read_list(COVER / "exclusions.txt", 1):
-        match = re.match(r"^(\S+):(\d+)(?:-(\d+))?$", site)
-        if not match:
-            raise SystemExit(f"exclusions.txt:{number}: cannot parse '{site}'")
+    for number, line in enumerate((COVER / "exclusions.txt").read_text().splitlines(), start=1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split("|")]
+        match = re.match(r"^(\S+):(\d+)(?:-(\d+))?$", fields[0])
+        if len(fields) != 3 or not match or not fields[2]:
+            raise SystemExit(f"exclusions.txt:{number}: needs 'file:lines | first line | reason'")
+        site = fields[0]
         path, first, last = match.group(1), int(match.group(2)), int(match.group(3) or match.group(2))
+        # The text of the first line must still match, so an entry never drifts onto
+        # other code when the file changes.
+        source = (ROOT / path).read_text().splitlines() if (ROOT / path).exists() else []
+        if first > len(source) or source[first - 1].strip() != fields[1]:
+            print(f"FAIL coverage exclusion {site}: the line no longer reads '{fields[1]}'")
+            failed += 1
+            continue
         found = 0
         for table in (lines, branches):
             for key in [k for k in table if k[0] == path and first <= k[1] <= last]:

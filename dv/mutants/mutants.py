@@ -90,8 +90,8 @@ FIRST_RUN = {
 }
 
 # CPU seconds of each unit's tests, to start the slow ones first
-TEST_SECONDS = {"test-scx": 145, "test-frame": 171, "test-fault": 158, "test-share": 120,
-                "test-scrub": 116, "test-regs": 102, "test-xsched": 90, "test-link": 90,
+TEST_SECONDS = {"test-share": 279, "test-frame": 171, "test-fault": 158, "test-scx": 146,
+                "test-xsched": 136, "test-scrub": 116, "test-regs": 102, "test-link": 91,
                 "test-codec": 85, "test-axi": 75}
 
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|en|full|empty|count|credit|lock)\w*")

@@ -35,9 +35,23 @@ TESTS = [
 
 SIM_ARGS = ["+verilator+rand+reset+2"]
 
-# Wall-clock seconds of each test in a plain build, to start the longest first when the
-# build folder has no times of its own. Unlisted tests take a tenth of their limit.
-SECONDS = {}
+# Wall-clock seconds of each test at frame 512 in a coverage run, to start the longest
+# first when the build folder has no times of its own. The frame-4096 tests are not
+# listed and take a tenth of their limit, which puts them first.
+SECONDS = {"top_uncorr_rebuild": 86, "top_rejoin_cycle": 51, "top_reint_scrub": 46,
+           "top_regs_reset": 45, "top_scrub_cover": 36, "top_regs_commit": 27,
+           "top_scrub_repair": 22, "top_uncorr_scrub": 19, "top_rejoin_excluded": 18,
+           "top_erasure_second": 17, "top_self_distrust": 16, "top_stream_all": 16,
+           "top_skew_early_late": 14, "top_restart_read": 14, "top_scx_crc": 14,
+           "top_ctrl_crc": 14, "top_skew_two_faced": 13, "top_restart_write": 13,
+           "top_regs_lockstep": 13, "top_scx_two_faced": 12, "top_core_reset_short": 12,
+           "top_irq_excluded": 11, "top_burst_split_stream": 10, "top_regs_slverr": 9,
+           "top_sync_clean": 8, "top_rw_random": 7, "top_burst_split": 7, "top_rx_reset": 6,
+           "top_core_reset": 6, "top_sync_two_faced": 6, "top_throughput": 6,
+           "top_partial_excluded": 6, "top_fresh_partial_faulty": 6, "top_fault_crc": 5,
+           "top_fault_two_faced_share": 5, "top_sync_silent": 5, "top_start_dead": 5,
+           "top_illegal_bursts": 4, "top_rw_basic": 3, "top_order": 3, "top_fault_share": 3,
+           "top_fault_skew_share": 3, "top_fresh_byte_write": 2}
 
 
 def load_lists(folder):

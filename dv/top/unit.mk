@@ -6,9 +6,12 @@ TOP_TB_SRC := dv/top/ldr_tb_pkg.sv dv/common/ldr_phy_model.sv dv/top/ldr_tb_cloc
 TOP_TB_DEPS := $(TOP_TB_SRC) $(wildcard dv/top/*.svh rtl/*.sv rtl/*.f rtl/chk/*.sv dv/cover/*)
 TOP_TB_COVER := $(if $(COVERAGE),dv/cover/ldr_cover_axi.sv dv/cover/ldr_cover_scrub.sv \
   dv/cover/ldr_cover_sram.sv dv/cover/ldr_cover_bind.sv)
+# Verilator groups the generated files into one compile unit per job, so the top-level
+# build, which gates the tests, gets half the cores.
+TOP_JOBS := $(shell echo $$(( $(NPROC) > 1 ? $(NPROC) / 2 : 1 )))
 # Loops are not unrolled, because every test task is inlined into one function and unrolled
 # channel loops inside it make that function too large to compile in reasonable time.
-TOP_TB_FLAGS := --main --exe --timing --assert -j $(VJOBS) -O2 $(VCOV) --unroll-count 1 --x-assign unique --x-initial unique \
+TOP_TB_FLAGS := --main --exe --timing --assert -j $(TOP_JOBS) -O2 $(VCOV) --unroll-count 1 --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Idv/top --top-module ldr_tb_top -GWordsLog2=12
 
 # The root file holds the test sequencer, one coroutine of about 190,000 lines, which
