@@ -418,3 +418,59 @@ Run of all 46 tests on their fixed seeds, with the bound checkers, by ``make tes
      - 34,000,000 cycles
 
 Every test passed, and the known-failure list is empty.
+
+Coverage results
+----------------
+
+Coverage builds of the ten unit testbenches and of the top-level testbench at
+``FrameCycles`` = 512, as ``make coverage`` makes them, with every unit test and the 43
+top-level tests at that frame length. The three tests at ``FrameCycles`` = 4096 were not
+in this run. Every cover point of the table above was hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines hit
+     - branches hit
+   * - codec
+     - 44/44 (100.0%)
+     - 24/24 (100.0%)
+   * - share
+     - 84/84 (100.0%)
+     - 47/47 (100.0%)
+   * - axi
+     - 178/178 (100.0%)
+     - 146/146 (100.0%)
+   * - link
+     - 114/114 (100.0%)
+     - 69/70 (98.6%)
+   * - xsched
+     - 54/54 (100.0%)
+     - 30/30 (100.0%)
+   * - frame
+     - 124/124 (100.0%)
+     - 81/82 (98.8%)
+   * - scx
+     - 100/102 (98.0%)
+     - 40/40 (100.0%)
+   * - fault
+     - 163/163 (100.0%)
+     - 94/96 (97.9%)
+   * - scrub
+     - 40/40 (100.0%)
+     - 50/50 (100.0%)
+   * - regs
+     - 138/138 (100.0%)
+     - 28/28 (100.0%)
+   * - top
+     - 6/6 (100.0%)
+     - 6/6 (100.0%)
+   * - block
+     - 1045/1047 (99.8%)
+     - 615/619 (99.4%)
+
+The remaining holes are saturation arms of error counters (``ldr_link_rx``,
+``ldr_scx_stream``, ``ldr_fault`` and ``ldr_fault_cap``) and one arm of the offset update
+in ``ldr_frame_rx``. Two entries of ``dv/cover/exclusions.txt`` remove a constant
+function of the slot layout check and the unused fourth state of the link alignment.
