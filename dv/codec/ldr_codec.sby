@@ -1,22 +1,21 @@
 [tasks]
-single
+random
 erasure
 free
 
 [options]
 mode prove
-depth 8
+depth 4
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-single: read_slang -G FreeCodeword=0 -DFORMAL -DCODEC_SINGLE --top ldr_codec_formal ldr_pkg.sv ldr_time_if.sv ldr_dec_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_dec.sv ldr_codec_chk.sv ldr_codec_formal.sv
-erasure: read_slang -G FreeCodeword=0 -DFORMAL -DCODEC_ERASURE --top ldr_codec_formal ldr_pkg.sv ldr_time_if.sv ldr_dec_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_dec.sv ldr_codec_chk.sv ldr_codec_formal.sv
-free: read_slang -G FreeCodeword=0 -DFORMAL -DCODEC_FREE --top ldr_codec_formal ldr_pkg.sv ldr_time_if.sv ldr_dec_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_dec.sv ldr_codec_chk.sv ldr_codec_formal.sv
+random: read_slang -DFORMAL -DCODEC_RANDOM --top ldr_codec_formal ldr_pkg.sv ldr_time_if.sv ldr_dec_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_dec.sv ldr_codec_chk.sv ldr_codec_formal.sv
+erasure: read_slang -DFORMAL -DCODEC_ERASURE --top ldr_codec_formal ldr_pkg.sv ldr_time_if.sv ldr_dec_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_dec.sv ldr_codec_chk.sv ldr_codec_formal.sv
+free: read_slang -DFORMAL -DCODEC_FREE --top ldr_codec_formal ldr_pkg.sv ldr_time_if.sv ldr_dec_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_dec.sv ldr_codec_chk.sv ldr_codec_formal.sv
 prep -top ldr_codec_formal
-single: chformal -remove c:*u_codec_chk*
-erasure: chformal -remove c:*u_codec_chk*
+~free: chformal -remove c:*u_codec_chk*
 
 [files]
 rtl/ldr_pkg.sv

@@ -1,23 +1,26 @@
-// Proof harness of the decoder: free data, error positions, error values and slack.
+// Proof harness of the decoder with free data and one free error per codeword.
 module ldr_codec_formal
   import ldr_pkg::*;
-#(
-    parameter int FreeCodeword = -1  // the only codeword left free, or -1 for all four
-) (
+  import ldr_gf_pkg::*;
+(
     input logic                                      clk_i,
     input logic                                      rst_ni,
     input logic                                      active,
     input logic                                      valid,
     input slot_kind_e                                kind,
     input logic       [       SlotW-1:0]             tx_slot,
-    input logic       [       DataW-1:0]             data_i,
+    input logic       [       DataW-1:0]             data,
     input logic       [NumCodewords-1:0][ ChanW-1:0] error_chan,
-    input logic       [NumCodewords-1:0][  SymW-1:0] error_value_i,
-    input logic       [ NumChannels-1:0]             erase,
-    input logic       [ NumChannels-1:0][ShareW-1:0] raw_share_i
+    input logic       [NumCodewords-1:0][  SymW-1:0] error_value,
+    input logic       [       ChanW-1:0]             erase_chan,
+    input logic       [      ShareW-1:0]             erase_share,
+    input logic       [NumCodewords-1:0][ SymW-1:0] parity_error2,
+    input logic       [NumCodewords-1:0][ SymW-1:0] parity_error3,
+    input logic       [ NumChannels-1:0][ShareW-1:0] raw_share,
+    input logic       [ NumChannels-1:0]             raw_erase
 );
 
-  localparam int unsigned MaxSlack = 2;
+  localparam int unsigned LaneW = DataW / NumCodewords;
 
   ldr_time_if tbase ();
   ldr_dec_if dec ();
@@ -34,24 +37,9 @@ module ldr_codec_formal
   assign tbase.tx_subframe = '0;
 
   // STIMULUS
-  // A proof run can tie all but one codeword to zero. The four codewords are copies of
-  // one generate block, and the solver takes far longer on all four at once.
-  logic [DataW-1:0] data;
-  logic [NumCodewords-1:0][SymW-1:0] error_value;
-  logic [NumChannels-1:0][ShareW-1:0] raw_share;
-
-  for (genvar j = 0; j < NumCodewords; j++) begin : g_free
-    localparam bit Free = FreeCodeword < 0 || FreeCodeword == j;
-
-    assign data[16*j+:16] = Free ? data_i[16*j+:16] : '0;
-    assign error_value[j] = Free ? error_value_i[j] : '0;
-    for (genvar k = 0; k < NumChannels; k++) begin : g_channel
-      assign raw_share[k][j*SymW+:SymW] = Free ? raw_share_i[k][j*SymW+:SymW] : '0;
-    end
-  end
-
   logic [NumChannels-1:0][ShareW-1:0] codeword_shares;
   logic [NumChannels-1:0][ShareW-1:0] error_shares;
+  logic [NumChannels-1:0] erase;
   logic [ShareW-1:0] unused_share;
 
   ldr_enc u_enc (
@@ -61,25 +49,40 @@ module ldr_codec_formal
       .shares_o    (codeword_shares)
   );
 
+  // Every received lane is a codeword plus an error on the two parity symbols, so
+  // the free task covers every input with no loss.
   always_comb begin
     error_shares = '0;
     for (int j = 0; j < NumCodewords; j++) begin
+`ifdef CODEC_FREE
+      error_shares[2][j*SymW+:SymW] = parity_error2[j];
+      error_shares[3][j*SymW+:SymW] = parity_error3[j];
+`else
       error_shares[error_chan[j]][j*SymW+:SymW] = error_value[j];
+`endif
     end
   end
+
+`ifdef CODEC_FREE
+  assign erase = raw_erase;
+`elsif CODEC_ERASURE
+  assign erase = NumChannels'(1) << erase_chan;
+`else
+  assign erase = '0;
+`endif
 
   assign dec.valid = valid;
   assign dec.kind = kind;
   assign dec.tx_slot = tx_slot;
   assign dec.erase = erase;
 
-`ifdef CODEC_FREE
-  assign dec.share = raw_share;
-`else
   for (genvar k = 0; k < NumChannels; k++) begin : g_share
+`ifdef CODEC_FREE
     assign dec.share[k] = erase[k] ? raw_share[k] : codeword_shares[k] ^ error_shares[k];
-  end
+`else
+    assign dec.share[k] = erase[k] ? erase_share : codeword_shares[k] ^ error_shares[k];
 `endif
+  end
 
   ldr_dec u_dec (
       .clk_i (clk_i),
@@ -89,90 +92,231 @@ module ldr_codec_formal
       .res   (res)
   );
 
-  // ENVIRONMENT
+  // INPUTS HELD WITH THE PIPELINE
   logic first = 1'b1;
-  logic [1:0] idle_run = '0;
   logic [1:0] filled = '0;
   logic [DataW-1:0] data_d1;
   logic [DataW-1:0] data_d2;
-  logic [NumCodewords-1:0] hit_d1;
-  logic [NumCodewords-1:0] hit_d2;
+  logic [NumCodewords-1:0][SymW-1:0] value_d1;
+  logic [NumCodewords-1:0][SymW-1:0] value_d2;
   logic [NumCodewords-1:0][ChanW-1:0] chan_d1;
   logic [NumCodewords-1:0][ChanW-1:0] chan_d2;
-  logic [NumCodewords-1:0] hit;
-
-  always_comb begin
-    for (int j = 0; j < NumCodewords; j++) begin
-      hit[j] = error_value[j] != '0;
-    end
-  end
+  logic [ChanW-1:0] erase_chan_d1;
+  logic [NumChannels-1:0] raw_erase_d1;
+  logic [NumCodewords-1:0][SymW-1:0] parity2_d1;
+  logic [NumCodewords-1:0][SymW-1:0] parity3_d1;
+  logic [NumChannels-1:0] erase_d1;
 
   always_ff @(posedge clk_i) begin
     first <= 1'b0;
-    idle_run <= active ? 2'd0 : idle_run + 2'd1;
     if (!rst_ni) begin
       filled <= '0;
     end else if (active && filled != 2'd2) begin
       filled <= filled + 2'd1;
     end
     if (active) begin
-      data_d1 <= data;
-      data_d2 <= data_d1;
-      hit_d1  <= hit;
-      hit_d2  <= hit_d1;
-      chan_d1 <= error_chan;
-      chan_d2 <= chan_d1;
+      data_d1       <= data;
+      data_d2       <= data_d1;
+      value_d1      <= error_value;
+      value_d2      <= value_d1;
+      chan_d1       <= error_chan;
+      chan_d2       <= chan_d1;
+      erase_chan_d1 <= erase_chan;
+      raw_erase_d1  <= raw_erase;
+      parity2_d1    <= parity_error2;
+      parity3_d1    <= parity_error3;
     end
   end
+
+`ifdef CODEC_FREE
+  assign erase_d1 = raw_erase_d1;
+`elsif CODEC_ERASURE
+  assign erase_d1 = NumChannels'(1) << erase_chan_d1;
+`else
+  assign erase_d1 = '0;
+`endif
 
   m_reset :
   assume property (@(posedge clk_i) !first || !rst_ni);
-  m_slack :
-  assume property (@(posedge clk_i) active || idle_run < 2'(MaxSlack));
 
-  // PROPERTIES
-  logic checking;
-  logic any_hit;
+  // SYNDROME OF THE ERROR ALONE
+  // The decoder reads an erased symbol as zero, which is the same as adding the codeword
+  // symbol as a second error. The expected stage 1 state is rebuilt from the held inputs.
+  logic [NumChannels-1:0][ShareW-1:0] codeword_d1;
+  logic [ShareW-1:0] unused_share_d1;
+  logic [NumCodewords-1:0] stage1_ok;
 
-  assign checking = rst_ni && filled == 2'd2;
-  assign any_hit  = hit_d2 != '0;
+  ldr_enc u_enc_d1 (
+      .data_i      (data_d1),
+      .channel_id_i('0),
+      .share_o     (unused_share_d1),
+      .shares_o    (codeword_d1)
+  );
 
-`ifdef CODEC_SINGLE
-  // Any single symbol error per codeword is corrected, for all data.
-  logic single_ok;
+  for (genvar j = 0; j < NumCodewords; j++) begin : g_lane
+    sym_t [NumChannels-1:0] delta;
+    sym_t [NumChannels-1:0] term1;
+    sym_t [NumChannels-1:0] term2;
+    sym_t [NumMsgSyms-1:0] message;
+    sym_t synd1;
+    sym_t synd2;
+
+    sym_t [NumChannels-1:0] error;
+
+`ifdef CODEC_FREE
+    assign error = {parity3_d1[j], parity2_d1[j], sym_t'(0), sym_t'(0)};
+`else
+    for (genvar k = 0; k < NumChannels; k++) begin : g_error
+      assign error[k] = chan_d1[j] == ChanW'(k) ? value_d1[j] : '0;
+    end
+`endif
+
+    for (genvar k = 0; k < NumChannels; k++) begin : g_symbol
+      localparam gf_matrix_t Locator = gf_matrix(locator(k));
+      localparam gf_matrix_t LocatorSq = gf_matrix(gf_mul(locator(k), locator(k)));
+
+      assign delta[k] = erase_d1[k] ? codeword_d1[k][j*SymW+:SymW] : error[k];
+      assign term1[k] = gf_apply(delta[k], Locator);
+      assign term2[k] = gf_apply(delta[k], LocatorSq);
+    end
+
+    for (genvar k = 0; k < NumMsgSyms; k++) begin : g_message
+      assign message[k] = erase_d1[k] ? '0 : data_d1[j*LaneW+k*SymW+:SymW] ^ delta[k];
+    end
+
+    assign synd1 = term1[0] ^ term1[1] ^ term1[2] ^ term1[3];
+    assign synd2 = term2[0] ^ term2[1] ^ term2[2] ^ term2[3];
+
+`ifdef CODEC_ERASURE
+    assign stage1_ok[j] = u_dec.synd1_q1[j] == synd1 && u_dec.synd2_q1[j] == synd2 &&
+        u_dec.message_q1[j] == message && !(erase_d1[chan_d1[j]] && value_d1[j] != '0);
+`else
+    assign stage1_ok[j] = u_dec.synd1_q1[j] == synd1 && u_dec.synd2_q1[j] == synd2 &&
+        u_dec.message_q1[j] == message;
+`endif
+  end
+
+  // STAGE 1 LEMMA
+  // Stage 2 is then proved from the syndrome of the error pattern, so the solver never
+  // has to cancel the codeword out of the syndrome and decode in the same step.
+  logic lemma_ok;
+
+  logic [1:0] mode_d1;
 
   always_comb begin
-    single_ok = res.data == data_d2;
+    unique case ($countones(erase_d1))
+      0: mode_d1 = 2'd0;
+      1: mode_d1 = 2'd1;
+      2: mode_d1 = 2'd2;
+      default: mode_d1 = 2'd3;
+    endcase
+  end
+
+  assign lemma_ok = u_dec.erase_q1 == erase_d1 && u_dec.mode_q1 == mode_d1 && stage1_ok == '1;
+
+  p_stage1 :
+  assert property (@(posedge clk_i) !(rst_ni && filled != '0) || lemma_ok);
+
+`ifdef CODEC_FREE
+  // CHECKER LEMMA
+  // The bound checker carries its own copy of the inputs, which is tied here to the
+  // decoder registers and the held inputs. Erased symbols are left out because the
+  // checker ignores them.
+  logic [NumChannels-1:0][ShareW-1:0] error_d1;
+  logic [NumChannels-1:0] share_ok;
+  logic checker_ok;
+
+  for (genvar k = 0; k < NumChannels; k++) begin : g_checker_share
+    for (genvar j = 0; j < NumCodewords; j++) begin : g_lane
+      assign error_d1[k][j*SymW+:SymW] = g_lane[j].error[k];
+    end
+    assign share_ok[k] = erase_d1[k] ||
+        u_dec.u_codec_chk.share_d1[k] == (codeword_d1[k] ^ error_d1[k]);
+  end
+
+  // The induction step also needs the stage 1 syndromes as a function of the checker's
+  // copy of the shares, as the decoder itself computed them. Without it the step does
+  // not finish.
+  logic [NumCodewords-1:0] chk_synd_ok;
+
+  for (genvar j = 0; j < NumCodewords; j++) begin : g_checker_synd
+    sym_t [NumChannels-1:0] term1;
+    sym_t [NumChannels-1:0] term2;
+
+    for (genvar k = 0; k < NumChannels; k++) begin : g_symbol
+      localparam gf_matrix_t Locator = gf_matrix(locator(k));
+      localparam gf_matrix_t LocatorSq = gf_matrix(gf_mul(locator(k), locator(k)));
+
+      sym_t received;
+
+      assign received = erase_d1[k] ? '0 : u_dec.u_codec_chk.share_d1[k][j*SymW+:SymW];
+      assign term1[k] = gf_apply(received, Locator);
+      assign term2[k] = gf_apply(received, LocatorSq);
+    end
+
+    assign chk_synd_ok[j] = u_dec.synd1_q1[j] == (term1[0] ^ term1[1] ^ term1[2] ^ term1[3]) &&
+        u_dec.synd2_q1[j] == (term2[0] ^ term2[1] ^ term2[2] ^ term2[3]);
+  end
+
+  assign checker_ok = u_dec.u_codec_chk.valid_d1 == u_dec.valid_q1 &&
+      u_dec.u_codec_chk.kind_d1 == u_dec.kind_q1 &&
+      u_dec.u_codec_chk.tx_slot_d1 == u_dec.tx_slot_q1 &&
+      u_dec.u_codec_chk.erase_d1 == erase_d1 && share_ok == '1 && chk_synd_ok == '1;
+
+  p_checker :
+  assert property (@(posedge clk_i) !(rst_ni && filled != '0) || checker_ok);
+  p_checker_filled :
+  assert property (@(posedge clk_i) first || u_dec.u_codec_chk.filled == filled);
+`endif
+
+  // RESULT
+  logic checking;
+  logic [NumCodewords-1:0] hit;
+
+  assign checking = rst_ni && filled == 2'd2;
+
+  always_comb begin
     for (int j = 0; j < NumCodewords; j++) begin
-      single_ok &= hit_d2[j] ? (res.status[j] == CwCorrected && res.bad_chan[j] == chan_d2[j])
-          : res.status[j] == CwClean;
+      hit[j] = value_d2[j] != '0;
     end
   end
 
-  m_no_erase :
-  assume property (@(posedge clk_i) erase == '0);
-  p_single :
-  assert property (@(posedge clk_i) !checking || single_ok);
+`ifdef CODEC_RANDOM
+  logic random_ok;
+
+  always_comb begin
+    random_ok = res.data == data_d2;
+    for (int j = 0; j < NumCodewords; j++) begin
+      random_ok &= hit[j] ?
+          res.status[j] == CwCorrected && res.bad_chan[j] == chan_d2[j] :
+          res.status[j] == CwClean && res.bad_chan[j] == '0;
+    end
+  end
+
+  p_random :
+  assert property (@(posedge clk_i) !checking || random_ok);
 `endif
 
 `ifdef CODEC_ERASURE
-  // With one erasure, any further error is flagged and never returned as data.
   logic erasure_ok;
-  logic chan_live;
+  logic error_live;
 
   always_comb begin
-    chan_live = 1'b1;
+    error_live = 1'b1;
     for (int j = 0; j < NumCodewords; j++) begin
-      chan_live &= !erase[error_chan[j]];
-    end
-    erasure_ok = any_hit ? res.data == '0 : res.data == data_d2;
-    for (int j = 0; j < NumCodewords; j++) begin
-      erasure_ok &= hit_d2[j] ? res.status[j] == CwUncorr : res.status[j] == CwErased;
+      error_live &= error_chan[j] != erase_chan;
     end
   end
 
-  m_one_erasure :
-  assume property (@(posedge clk_i) erase != '0 && (erase & (erase - 1'b1)) == '0 && chan_live);
+  always_comb begin
+    erasure_ok = res.data == (hit != '0 ? '0 : data_d2) && res.bad_chan == '0;
+    for (int j = 0; j < NumCodewords; j++) begin
+      erasure_ok &= res.status[j] == (hit[j] ? CwUncorr : CwErased);
+    end
+  end
+
+  m_error_live :
+  assume property (@(posedge clk_i) error_live);
   p_erasure :
   assert property (@(posedge clk_i) !checking || erasure_ok);
 `endif

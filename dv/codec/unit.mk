@@ -24,12 +24,11 @@ test-codec:
 		| tee $(CODEC_BUILD)/test.log
 	@grep -q '^PASS codec$$' $(CODEC_BUILD)/test.log
 
-# The proof tasks run in parallel, and every one must report PASS. The task free, which
-# proves the checker's own rules with every input free, does not finish within its
-# 20-minute limit, so it is kept as its own target outside formal.
-CODEC_PROOFS := single erasure
+# Both proof tasks are unbounded (k-induction at depth 4) and run in parallel in well
+# under a minute each.
+CODEC_PROOFS := random erasure
 formal-codec: $(addprefix formal-codec-,$(CODEC_PROOFS))
 formal-codec-%:
 	@mkdir -p $(CODEC_BUILD)
-	timeout 1200 $(SBY) -f -d $(CODEC_BUILD)/formal_$* dv/codec/ldr_codec.sby $*
+	timeout 600 $(SBY) -f -d $(CODEC_BUILD)/formal_$* dv/codec/ldr_codec.sby $*
 	@grep -q '^PASS' $(CODEC_BUILD)/formal_$*/status

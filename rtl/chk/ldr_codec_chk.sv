@@ -97,6 +97,7 @@ module ldr_codec_chk
   logic [2:0] live_count;
   logic [NumCodewords-1:0] decodable;
   logic [NumCodewords-1:0] codeword_ok;
+  logic [NumCodewords-1:0] syndrome_ok;
   logic [DataW-1:0] expect_data;
   logic data_ok;
 
@@ -120,6 +121,22 @@ module ldr_codec_chk
     for (genvar k = 0; k < NumChannels; k++) begin : g_received
       assign received[k] = share_d2[k][j*SymW+:SymW];
     end
+
+    // Horner evaluation at alpha and alpha^2 with erased symbols as zero. It shifts by x
+    // instead of using the locator constants, so it is independent of the decoder.
+    sym_t synd1;
+    sym_t synd2;
+
+    always_comb begin
+      synd1 = '0;
+      synd2 = '0;
+      for (int k = 0; k < NumChannels; k++) begin
+        synd1 = gf_xtime(synd1) ^ (erase_d2[k] ? '0 : received[k]);
+        synd2 = gf_xtime(gf_xtime(synd2)) ^ (erase_d2[k] ? '0 : received[k]);
+      end
+    end
+
+    assign syndrome_ok[j] = res_syndrome[j] == {synd2, synd1};
 
     for (genvar p = 0; p < NumPairs; p++) begin : g_pair
       localparam int unsigned A = pair_member(p, 0);
@@ -205,6 +222,8 @@ module ldr_codec_chk
   logic                                     checking;
   logic                                     random_ok;
   logic                                     erasure_flag_ok;
+  logic                                     erasure_rebuild_ok;
+  logic                                     syndrome_all_ok;
   logic                                     decode_ok;
   logic                                     zero_ok;
   logic                                     pass_ok;
@@ -224,7 +243,10 @@ module ldr_codec_chk
   assign random_ok = !(checking && erase_d2 == '0) || (codeword_ok == '1 && data_ok);
   assign erasure_flag_ok = !(checking && live_count == 3'd3 && decodable != '1) ||
       (any_uncorr && res_data == '0);
+  assign erasure_rebuild_ok = !(checking && live_count == 3'd3 && decodable == '1) ||
+      (res_status == {NumCodewords{CwErased}} && res_data == expect_data);
   assign decode_ok = !checking || (codeword_ok == '1 && data_ok);
+  assign syndrome_all_ok = !checking || syndrome_ok == '1;
   assign zero_ok = !(rst_ni && any_uncorr) || res_data == '0;
   assign pass_ok = !checking || (res_valid == valid_d2 && res_kind == kind_d2 &&
       res_tx_slot == tx_slot_d2 && res_erase == erase_d2);
@@ -236,8 +258,12 @@ module ldr_codec_chk
   assert property (@(posedge clk_i) random_ok);
   f_erasure_flag :
   assert property (@(posedge clk_i) erasure_flag_ok);
+  f_erasure_rebuild :
+  assert property (@(posedge clk_i) erasure_rebuild_ok);
   f_decode :
   assert property (@(posedge clk_i) decode_ok);
+  f_syndrome :
+  assert property (@(posedge clk_i) syndrome_all_ok);
   f_zero :
   assert property (@(posedge clk_i) zero_ok);
   f_pass :
@@ -262,6 +288,11 @@ module ldr_codec_chk
     filled == FillW'(Latency) && live_count == 3'd3 && decodable != '1
     |-> any_uncorr && res_data == '0);
 
+  a_erasure_rebuild :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    filled == FillW'(Latency) && live_count == 3'd3 && decodable == '1
+    |-> res_status == {NumCodewords{CwErased}} && res_data == expect_data);
+
   // EVERY MODE
   a_decode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -279,6 +310,9 @@ module ldr_codec_chk
         share_d2,
         erase_d2
     );
+  a_syndrome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    filled == FillW'(Latency) |-> syndrome_ok == '1);
   a_zero_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni) any_uncorr |-> res_data == '0);
 
