@@ -158,29 +158,104 @@ that a reset in mid-stream clears ``valid``.
 
 ``rtl/chk/ldr_codec_chk.sv`` is bound into ``ldr_dec``. It carries the inputs two slots
 and rebuilds each codeword from every pair of live symbols through the inverse of a 2x2
-generator submatrix, which does not use the syndromes. It asserts the full decoding rule
-of the table above, the zero word, the pass-through fields, the hold through slack and the
-cleared ``valid`` after reset. The same terms are written as one-expression assertions
-under ``FORMAL`` for the proof flow.
+generator submatrix, which does not use the syndromes. It also evaluates the received
+word at ``alpha`` and ``alpha^2`` by Horner's rule, shifting by ``x`` instead of using
+the locator constants. Its concurrent assertions are listed below. The last four are
+also written as one-expression assertions under ``FORMAL`` (``f_`` in place of ``a_``)
+and are proved with the harness.
 
-The proofs (``make formal-codec``) run SymbiYosys with smtbmc and bitwuzla in prove mode,
-by k-induction at depth 8, on ``dv/codec/ldr_codec_formal.sv``. The harness allows at
-most two slack cycles in a row and holds the word under test for the whole trace. Three
-tasks are run.
+.. list-table::
+   :header-rows: 1
 
-* ``single``: data, error channel and error value (zero included) are free, there is no
-  erasure, and the decoder must return the data with ``CwCorrected`` and the right
-  channel, or ``CwClean``.
-* ``erasure``: one free erased channel with random contents and a free error on a live
-  symbol. Any nonzero error must give ``CwUncorr`` and a zero word, and no error must give
-  ``CwErased`` and the data.
-* ``free``: all four shares and the erasure mask are free, and the checker assertions
-  must hold.
+   * - assertion
+     - rule
+   * - ``a_random_correct``
+     - with no erasure, every codeword and the word follow the reference decode
+   * - ``a_erasure_rebuild``
+     - with one erasure and consistent live symbols, every codeword is ``CwErased`` and
+       the word is the rebuilt one
+   * - ``a_erasure_flag``
+     - with one erasure and a codeword whose live symbols disagree, some codeword is
+       ``CwUncorr`` and the word is zero
+   * - ``a_decode``
+     - every status, every ``bad_chan`` and the word follow the reference decode, for any
+       erasure mask
+   * - ``a_syndrome``
+     - ``res.syndrome`` is ``{S2, S1}`` of the received word with erased symbols as zero
+   * - ``a_zero_data``
+     - the word is zero whenever a codeword is ``CwUncorr``
+   * - ``a_pass``
+     - ``valid``, ``kind``, ``tx_slot`` and ``erase`` appear two slots later
+   * - ``a_hold``
+     - the result holds through slack cycles
+   * - ``a_reset_valid``
+     - ``res.valid`` is low in the cycle after reset
 
-The solver needs several minutes for one codeword and did not finish on all four at once
-within 15 minutes. The proofs therefore leave codeword 0 free and tie the other three to
-zero (parameter ``FreeCodeword``). The four codewords are copies of one generate block,
-and the testbench covers all four.
+Proofs
+------
+
+The proofs (``make formal-codec``) run SymbiYosys with smtbmc and bitwuzla on
+``dv/codec/ldr_codec_formal.sv``, which feeds ``ldr_dec`` from ``ldr_enc``. In both
+tasks all 64 data bits are free and the four codewords are checked together, each with
+its own free error. ``valid``, ``kind``, ``tx_slot`` and slack cycles are free as well,
+and a slack run can have any length. A result is compared with the inputs of the slot
+two active cycles earlier, which the harness holds beside the pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - stimulus
+     - properties
+   * - ``random``
+     - no erasure, every codeword with a free error channel and a free error value (zero
+       means no error)
+     - ``p_random``, ``f_pass``, ``f_hold``, ``f_zero``, ``f_reset_valid``
+   * - ``erasure``
+     - one free erased channel with free contents, every codeword with a free error on
+       one of the three live channels
+     - ``p_erasure``, ``f_pass``, ``f_hold``, ``f_zero``, ``f_reset_valid``
+
+``p_random`` requires the word to be the data. A codeword with an error must be
+``CwCorrected`` with ``bad_chan`` naming its channel, and one without must be
+``CwClean`` with ``bad_chan`` zero. ``p_erasure`` requires a codeword with an error to
+be ``CwUncorr`` and one without to be ``CwErased``, with ``bad_chan`` zero. The word
+must be zero when any codeword has an error and the data otherwise, so an erased symbol
+is rebuilt and a further error is never returned as data. These are the rules of
+``a_random_correct``, ``a_erasure_rebuild`` and ``a_erasure_flag``, stated from the
+injected error instead of the received word.
+
+Both tasks are proved by k-induction at depth 5, so the results are unbounded. Yosys
+checks a clocked assertion one step after the values it samples, so depth 5 is the
+least that lets the base case reach the first result after reset (reset, two active
+slots, result). The induction closes over three steps.
+
+We could not get the solver to cancel the codeword out of the syndrome and decode in
+the same step. With one codeword free this took about a minute per step, and with all
+four it did not finish. The harness therefore asserts a lemma on the stage 1 registers
+(``p_stage1``). After each active slot, ``erase_q1``, ``mode_q1``, ``synd1_q1``,
+``synd2_q1`` and ``message_q1`` must equal the values for the error pattern alone, which
+the harness rebuilds from the held inputs with a second encoder. The decoder reads an
+erased symbol as zero, which is the same as adding the codeword symbol as an error, so
+the pattern holds the codeword symbol at an erased position. The lemma is a linear
+identity and is quick to prove, and once it is assumed in the earlier steps the result
+depends on the error alone. Two further lemmas (``p_checker`` and ``p_checker_filled``)
+tie the checker's copy of the pass-through fields and its fill count to the decoder, so
+that ``f_pass`` is inductive. Note that the lemmas name internal registers of
+``ldr_dec`` and of the checker, so a renamed register must be followed in the harness.
+
+To confirm that the proofs can fail, four hand-made faults in ``ldr_dec`` were run
+against them: the ``bad_chan`` bits swapped in codeword 3 only, one wrong magnitude bit
+in codeword 2 only, the erasure match without the erase mask, and a missing zero word.
+Each one failed ``random`` or ``erasure``.
+
+The decode rules of the checker (``a_random_correct``, ``a_erasure_rebuild``,
+``a_erasure_flag``, ``a_decode`` and ``a_syndrome``) are checked in simulation only.
+A task that left every share and the erasure mask free and proved them against the
+reference decode did not finish, even with the lemma above, because the reference must
+cancel the codeword in the same step as the comparison. It was removed. Two erasures,
+three or four erasures and double errors are therefore covered by the testbench and
+not by a proof.
 
 .. list-table::
    :header-rows: 1
@@ -190,20 +265,16 @@ and the testbench covers all four.
      - result
    * - ``test-codec``
      - encoder vectors, 6,640 decode cases with slack and one reset, bound checker on
-     - pass
-   * - ``formal-codec`` ``single``
-     - k-induction, depth 8, codeword 0
-     - pass, about 7 minutes
+     - pass, about 75 s
+   * - ``formal-codec`` ``random``
+     - k-induction, depth 5, unbounded
+     - pass, about 80 s
    * - ``formal-codec`` ``erasure``
-     - k-induction, depth 8, codeword 0
-     - pass, about 9 minutes
-   * - ``formal-codec`` ``free``
-     - k-induction, depth 8, codeword 0, checker properties
-     - fails, the base case does not get past step 4 within the 20 minute limit
+     - k-induction, depth 5, unbounded
+     - pass, about 80 to 140 s
    * - ``lint-codec``
      - Verilator ``-Wall`` and slang on the codec with its checker
      - pass
 
-The ``free`` task is a known issue, so ``formal-codec`` fails until it is cut down. The
-checker properties are exercised in simulation only. Not run: proofs with all four
-codewords free, and timing of the decoder stages in the ASAP7 flow.
+The two tasks run in parallel, and ``make -j2 formal-codec`` took between 1.5 and 2.5
+minutes on a shared machine. Not run: timing of the decoder stages in the ASAP7 flow.

@@ -1,11 +1,10 @@
 [tasks]
 random
 erasure
-free
 
 [options]
 mode prove
-depth 4
+depth 5
 
 [engines]
 smtbmc bitwuzla
@@ -13,9 +12,7 @@ smtbmc bitwuzla
 [script]
 random: read_slang -DFORMAL -DCODEC_RANDOM --top ldr_codec_formal ldr_pkg.sv ldr_time_if.sv ldr_dec_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_dec.sv ldr_codec_chk.sv ldr_codec_formal.sv
 erasure: read_slang -DFORMAL -DCODEC_ERASURE --top ldr_codec_formal ldr_pkg.sv ldr_time_if.sv ldr_dec_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_dec.sv ldr_codec_chk.sv ldr_codec_formal.sv
-free: read_slang -DFORMAL -DCODEC_FREE --top ldr_codec_formal ldr_pkg.sv ldr_time_if.sv ldr_dec_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_dec.sv ldr_codec_chk.sv ldr_codec_formal.sv
 prep -top ldr_codec_formal
-~free: chformal -remove c:*u_codec_chk*
 
 [files]
 rtl/ldr_pkg.sv

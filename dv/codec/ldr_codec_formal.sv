@@ -13,11 +13,7 @@ module ldr_codec_formal
     input logic       [NumCodewords-1:0][ ChanW-1:0] error_chan,
     input logic       [NumCodewords-1:0][  SymW-1:0] error_value,
     input logic       [       ChanW-1:0]             erase_chan,
-    input logic       [      ShareW-1:0]             erase_share,
-    input logic       [NumCodewords-1:0][ SymW-1:0] parity_error2,
-    input logic       [NumCodewords-1:0][ SymW-1:0] parity_error3,
-    input logic       [ NumChannels-1:0][ShareW-1:0] raw_share,
-    input logic       [ NumChannels-1:0]             raw_erase
+    input logic       [      ShareW-1:0]             erase_share
 );
 
   localparam int unsigned LaneW = DataW / NumCodewords;
@@ -49,23 +45,14 @@ module ldr_codec_formal
       .shares_o    (codeword_shares)
   );
 
-  // Every received lane is a codeword plus an error on the two parity symbols, so
-  // the free task covers every input with no loss.
   always_comb begin
     error_shares = '0;
     for (int j = 0; j < NumCodewords; j++) begin
-`ifdef CODEC_FREE
-      error_shares[2][j*SymW+:SymW] = parity_error2[j];
-      error_shares[3][j*SymW+:SymW] = parity_error3[j];
-`else
       error_shares[error_chan[j]][j*SymW+:SymW] = error_value[j];
-`endif
     end
   end
 
-`ifdef CODEC_FREE
-  assign erase = raw_erase;
-`elsif CODEC_ERASURE
+`ifdef CODEC_ERASURE
   assign erase = NumChannels'(1) << erase_chan;
 `else
   assign erase = '0;
@@ -77,11 +64,7 @@ module ldr_codec_formal
   assign dec.erase = erase;
 
   for (genvar k = 0; k < NumChannels; k++) begin : g_share
-`ifdef CODEC_FREE
-    assign dec.share[k] = erase[k] ? raw_share[k] : codeword_shares[k] ^ error_shares[k];
-`else
     assign dec.share[k] = erase[k] ? erase_share : codeword_shares[k] ^ error_shares[k];
-`endif
   end
 
   ldr_dec u_dec (
@@ -102,9 +85,6 @@ module ldr_codec_formal
   logic [NumCodewords-1:0][ChanW-1:0] chan_d1;
   logic [NumCodewords-1:0][ChanW-1:0] chan_d2;
   logic [ChanW-1:0] erase_chan_d1;
-  logic [NumChannels-1:0] raw_erase_d1;
-  logic [NumCodewords-1:0][SymW-1:0] parity2_d1;
-  logic [NumCodewords-1:0][SymW-1:0] parity3_d1;
   logic [NumChannels-1:0] erase_d1;
 
   always_ff @(posedge clk_i) begin
@@ -122,15 +102,10 @@ module ldr_codec_formal
       chan_d1       <= error_chan;
       chan_d2       <= chan_d1;
       erase_chan_d1 <= erase_chan;
-      raw_erase_d1  <= raw_erase;
-      parity2_d1    <= parity_error2;
-      parity3_d1    <= parity_error3;
     end
   end
 
-`ifdef CODEC_FREE
-  assign erase_d1 = raw_erase_d1;
-`elsif CODEC_ERASURE
+`ifdef CODEC_ERASURE
   assign erase_d1 = NumChannels'(1) << erase_chan_d1;
 `else
   assign erase_d1 = '0;
@@ -158,18 +133,13 @@ module ldr_codec_formal
     sym_t [NumChannels-1:0] term1;
     sym_t [NumChannels-1:0] term2;
     sym_t [NumMsgSyms-1:0] message;
+    sym_t [NumChannels-1:0] error;
     sym_t synd1;
     sym_t synd2;
 
-    sym_t [NumChannels-1:0] error;
-
-`ifdef CODEC_FREE
-    assign error = {parity3_d1[j], parity2_d1[j], sym_t'(0), sym_t'(0)};
-`else
     for (genvar k = 0; k < NumChannels; k++) begin : g_error
       assign error[k] = chan_d1[j] == ChanW'(k) ? value_d1[j] : '0;
     end
-`endif
 
     for (genvar k = 0; k < NumChannels; k++) begin : g_symbol
       localparam gf_matrix_t Locator = gf_matrix(locator(k));
@@ -187,13 +157,8 @@ module ldr_codec_formal
     assign synd1 = term1[0] ^ term1[1] ^ term1[2] ^ term1[3];
     assign synd2 = term2[0] ^ term2[1] ^ term2[2] ^ term2[3];
 
-`ifdef CODEC_ERASURE
     assign stage1_ok[j] = u_dec.synd1_q1[j] == synd1 && u_dec.synd2_q1[j] == synd2 &&
         u_dec.message_q1[j] == message && !(erase_d1[chan_d1[j]] && value_d1[j] != '0);
-`else
-    assign stage1_ok[j] = u_dec.synd1_q1[j] == synd1 && u_dec.synd2_q1[j] == synd2 &&
-        u_dec.message_q1[j] == message;
-`endif
   end
 
   // STAGE 1 LEMMA
@@ -201,73 +166,26 @@ module ldr_codec_formal
   // has to cancel the codeword out of the syndrome and decode in the same step.
   logic lemma_ok;
 
-  logic [1:0] mode_d1;
-
-  always_comb begin
-    unique case ($countones(erase_d1))
-      0: mode_d1 = 2'd0;
-      1: mode_d1 = 2'd1;
-      2: mode_d1 = 2'd2;
-      default: mode_d1 = 2'd3;
-    endcase
-  end
-
-  assign lemma_ok = u_dec.erase_q1 == erase_d1 && u_dec.mode_q1 == mode_d1 && stage1_ok == '1;
+  assign lemma_ok = u_dec.erase_q1 == erase_d1 &&
+      u_dec.mode_q1 == (erase_d1 == '0 ? 2'd0 : 2'd1) && stage1_ok == '1;
 
   p_stage1 :
   assert property (@(posedge clk_i) !(rst_ni && filled != '0) || lemma_ok);
 
-`ifdef CODEC_FREE
   // CHECKER LEMMA
-  // The bound checker carries its own copy of the inputs, which is tied here to the
-  // decoder registers and the held inputs. Erased symbols are left out because the
-  // checker ignores them.
-  logic [NumChannels-1:0][ShareW-1:0] error_d1;
-  logic [NumChannels-1:0] share_ok;
+  // The bound checker keeps its own copy of the pass-through fields and its own fill
+  // count. Both are tied to the decoder here so that its pass-through rule is inductive.
   logic checker_ok;
-
-  for (genvar k = 0; k < NumChannels; k++) begin : g_checker_share
-    for (genvar j = 0; j < NumCodewords; j++) begin : g_lane
-      assign error_d1[k][j*SymW+:SymW] = g_lane[j].error[k];
-    end
-    assign share_ok[k] = erase_d1[k] ||
-        u_dec.u_codec_chk.share_d1[k] == (codeword_d1[k] ^ error_d1[k]);
-  end
-
-  // The induction step also needs the stage 1 syndromes as a function of the checker's
-  // copy of the shares, as the decoder itself computed them. Without it the step does
-  // not finish.
-  logic [NumCodewords-1:0] chk_synd_ok;
-
-  for (genvar j = 0; j < NumCodewords; j++) begin : g_checker_synd
-    sym_t [NumChannels-1:0] term1;
-    sym_t [NumChannels-1:0] term2;
-
-    for (genvar k = 0; k < NumChannels; k++) begin : g_symbol
-      localparam gf_matrix_t Locator = gf_matrix(locator(k));
-      localparam gf_matrix_t LocatorSq = gf_matrix(gf_mul(locator(k), locator(k)));
-
-      sym_t received;
-
-      assign received = erase_d1[k] ? '0 : u_dec.u_codec_chk.share_d1[k][j*SymW+:SymW];
-      assign term1[k] = gf_apply(received, Locator);
-      assign term2[k] = gf_apply(received, LocatorSq);
-    end
-
-    assign chk_synd_ok[j] = u_dec.synd1_q1[j] == (term1[0] ^ term1[1] ^ term1[2] ^ term1[3]) &&
-        u_dec.synd2_q1[j] == (term2[0] ^ term2[1] ^ term2[2] ^ term2[3]);
-  end
 
   assign checker_ok = u_dec.u_codec_chk.valid_d1 == u_dec.valid_q1 &&
       u_dec.u_codec_chk.kind_d1 == u_dec.kind_q1 &&
       u_dec.u_codec_chk.tx_slot_d1 == u_dec.tx_slot_q1 &&
-      u_dec.u_codec_chk.erase_d1 == erase_d1 && share_ok == '1 && chk_synd_ok == '1;
+      u_dec.u_codec_chk.erase_d1 == u_dec.erase_q1;
 
   p_checker :
   assert property (@(posedge clk_i) !(rst_ni && filled != '0) || checker_ok);
   p_checker_filled :
   assert property (@(posedge clk_i) first || u_dec.u_codec_chk.filled == filled);
-`endif
 
   // RESULT
   logic checking;

@@ -24,8 +24,7 @@ test-codec:
 		| tee $(CODEC_BUILD)/test.log
 	@grep -q '^PASS codec$$' $(CODEC_BUILD)/test.log
 
-# Both proof tasks are unbounded (k-induction at depth 4) and run in parallel in well
-# under a minute each.
+# PROOFS
 CODEC_PROOFS := random erasure
 formal-codec: $(addprefix formal-codec-,$(CODEC_PROOFS))
 formal-codec-%:
