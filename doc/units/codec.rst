@@ -160,7 +160,7 @@ that a reset in mid-stream clears ``valid``.
 and rebuilds each codeword from every pair of live symbols through the inverse of a 2x2
 generator submatrix, which does not use the syndromes. It also evaluates the received
 word at ``alpha`` and ``alpha^2`` by Horner's rule, shifting by ``x`` instead of using
-the locator constants. Its concurrent assertions are listed below. The last four are
+the locator constants. Its concurrent assertions are listed below. The last five are
 also written as one-expression assertions under ``FORMAL`` (``f_`` in place of ``a_``)
 and are proved with the harness.
 
@@ -210,11 +210,13 @@ two active cycles earlier, which the harness holds beside the pipeline.
    * - ``random``
      - no erasure, every codeword with a free error channel and a free error value (zero
        means no error)
-     - ``p_random``, ``f_pass``, ``f_hold``, ``f_zero``, ``f_reset_valid``
+     - ``p_random``, ``f_syndrome``, ``f_zero``, ``f_pass``, ``f_hold``,
+       ``f_reset_valid``
    * - ``erasure``
      - one free erased channel with free contents, every codeword with a free error on
        one of the three live channels
-     - ``p_erasure``, ``f_pass``, ``f_hold``, ``f_zero``, ``f_reset_valid``
+     - ``p_erasure``, ``f_syndrome``, ``f_zero``, ``f_pass``, ``f_hold``,
+       ``f_reset_valid``
 
 ``p_random`` requires the word to be the data. A codeword with an error must be
 ``CwCorrected`` with ``bad_chan`` naming its channel, and one without must be
@@ -231,8 +233,8 @@ least that lets the base case reach the first result after reset (reset, two act
 slots, result). The induction closes over three steps.
 
 We could not get the solver to cancel the codeword out of the syndrome and decode in
-the same step. With one codeword free this took about a minute per step, and with all
-four it did not finish. The harness therefore asserts a lemma on the stage 1 registers
+the same step. Without help, a proof of one codeword (the other three free but not
+checked) took about three minutes by k-induction. The harness therefore asserts a lemma on the stage 1 registers
 (``p_stage1``). After each active slot, ``erase_q1``, ``mode_q1``, ``synd1_q1``,
 ``synd2_q1`` and ``message_q1`` must equal the values for the error pattern alone, which
 the harness rebuilds from the held inputs with a second encoder. The decoder reads an
@@ -240,22 +242,23 @@ erased symbol as zero, which is the same as adding the codeword symbol as an err
 the pattern holds the codeword symbol at an erased position. The lemma is a linear
 identity and is quick to prove, and once it is assumed in the earlier steps the result
 depends on the error alone. Two further lemmas (``p_checker`` and ``p_checker_filled``)
-tie the checker's copy of the pass-through fields and its fill count to the decoder, so
-that ``f_pass`` is inductive. Note that the lemmas name internal registers of
-``ldr_dec`` and of the checker, so a renamed register must be followed in the harness.
+tie the checker's copy of the inputs and its fill count to the decoder and the held
+inputs, so that the checker's rules are inductive. Note that the lemmas name internal
+registers of ``ldr_dec`` and of the checker, so a renamed register must be followed in
+the harness.
 
-To confirm that the proofs can fail, four hand-made faults in ``ldr_dec`` were run
-against them: the ``bad_chan`` bits swapped in codeword 3 only, one wrong magnitude bit
-in codeword 2 only, the erasure match without the erase mask, and a missing zero word.
-Each one failed ``random`` or ``erasure``.
+To confirm that the proofs can fail, hand-made faults in ``ldr_dec`` were run against
+them: the ``bad_chan`` bits swapped in codeword 3 only, one wrong magnitude bit in
+codeword 2 only, the erasure match without the erase mask, a missing zero word and the
+two syndromes swapped in ``res.syndrome``. Each one failed ``random`` or ``erasure``
+with a counterexample from reset.
 
 The decode rules of the checker (``a_random_correct``, ``a_erasure_rebuild``,
-``a_erasure_flag``, ``a_decode`` and ``a_syndrome``) are checked in simulation only.
-A task that left every share and the erasure mask free and proved them against the
-reference decode did not finish, even with the lemma above, because the reference must
-cancel the codeword in the same step as the comparison. It was removed. Two erasures,
-three or four erasures and double errors are therefore covered by the testbench and
-not by a proof.
+``a_erasure_flag`` and ``a_decode``) are checked in simulation only. A task that left
+every share and the erasure mask free and proved them against the reference decode did
+not finish, even with the lemma above, because the reference must cancel the codeword
+in the same step as the comparison. It was removed. Two erasures, three or four
+erasures and double errors are therefore covered by the testbench and not by a proof.
 
 .. list-table::
    :header-rows: 1
@@ -268,13 +271,14 @@ not by a proof.
      - pass, about 75 s
    * - ``formal-codec`` ``random``
      - k-induction, depth 5, unbounded
-     - pass, about 80 s
+     - pass, about 3 minutes
    * - ``formal-codec`` ``erasure``
      - k-induction, depth 5, unbounded
-     - pass, about 80 to 140 s
+     - pass, about 3.5 minutes
    * - ``lint-codec``
      - Verilator ``-Wall`` and slang on the codec with its checker
      - pass
 
-The two tasks run in parallel, and ``make -j2 formal-codec`` took between 1.5 and 2.5
-minutes on a shared machine. Not run: timing of the decoder stages in the ASAP7 flow.
+The two tasks run in parallel, and ``make -j2 formal-codec`` took about 3.5 minutes on
+a shared machine. With the syndrome rule left out, the same run took under two minutes.
+Not run: timing of the decoder stages in the ASAP7 flow.

@@ -1,19 +1,18 @@
-// Proof harness of the decoder with free data and one free error per codeword.
 module ldr_codec_formal
   import ldr_pkg::*;
   import ldr_gf_pkg::*;
 (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input logic                                      active,
-    input logic                                      valid,
-    input slot_kind_e                                kind,
-    input logic       [       SlotW-1:0]             tx_slot,
-    input logic       [       DataW-1:0]             data,
-    input logic       [NumCodewords-1:0][ ChanW-1:0] error_chan,
-    input logic       [NumCodewords-1:0][  SymW-1:0] error_value,
-    input logic       [       ChanW-1:0]             erase_chan,
-    input logic       [      ShareW-1:0]             erase_share
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     active,
+    input logic                                     valid,
+    input slot_kind_e                               kind,
+    input logic       [       SlotW-1:0]            tx_slot,
+    input logic       [       DataW-1:0]            data,
+    input logic       [NumCodewords-1:0][ChanW-1:0] error_chan,
+    input logic       [NumCodewords-1:0][ SymW-1:0] error_value,
+    input logic       [       ChanW-1:0]            erase_chan,
+    input logic       [      ShareW-1:0]            erase_share
 );
 
   localparam int unsigned LaneW = DataW / NumCodewords;
@@ -173,14 +172,27 @@ module ldr_codec_formal
   assert property (@(posedge clk_i) !(rst_ni && filled != '0) || lemma_ok);
 
   // CHECKER LEMMA
-  // The bound checker keeps its own copy of the pass-through fields and its own fill
-  // count. Both are tied to the decoder here so that its pass-through rule is inductive.
+  // The bound checker keeps its own copy of the inputs and its own fill count. They are
+  // tied to the decoder and the held inputs here, so that its rules are inductive. The
+  // checker ignores erased symbols, and so does this lemma.
+  logic [NumChannels-1:0] share_ok;
   logic checker_ok;
+
+  for (genvar k = 0; k < NumChannels; k++) begin : g_checker_share
+    logic [ShareW-1:0] error_share;
+
+    for (genvar j = 0; j < NumCodewords; j++) begin : g_lane_error
+      assign error_share[j*SymW+:SymW] = g_lane[j].error[k];
+    end
+
+    assign share_ok[k] = erase_d1[k] ||
+        u_dec.u_codec_chk.share_d1[k] == (codeword_d1[k] ^ error_share);
+  end
 
   assign checker_ok = u_dec.u_codec_chk.valid_d1 == u_dec.valid_q1 &&
       u_dec.u_codec_chk.kind_d1 == u_dec.kind_q1 &&
       u_dec.u_codec_chk.tx_slot_d1 == u_dec.tx_slot_q1 &&
-      u_dec.u_codec_chk.erase_d1 == u_dec.erase_q1;
+      u_dec.u_codec_chk.erase_d1 == u_dec.erase_q1 && share_ok == '1;
 
   p_checker :
   assert property (@(posedge clk_i) !(rst_ni && filled != '0) || checker_ok);

@@ -222,6 +222,7 @@ module ldr_codec_chk
 
   logic                                     checking;
   logic                                     zero_ok;
+  logic                                     syndrome_all_ok;
   logic                                     pass_ok;
   logic                                     hold_ok;
 
@@ -237,6 +238,7 @@ module ldr_codec_chk
 
   assign checking = rst_ni && filled == FillW'(Latency);
   assign zero_ok = !(rst_ni && any_uncorr) || res_data == '0;
+  assign syndrome_all_ok = !checking || syndrome_ok == '1;
   assign pass_ok = !checking || (res_valid == valid_d2 && res_kind == kind_d2 &&
       res_tx_slot == tx_slot_d2 && res_erase == erase_d2);
   assign hold_ok = !(rst_ni && !reset_q && !active_q) || (res_valid == res_valid_q &&
@@ -245,6 +247,8 @@ module ldr_codec_chk
 
   f_zero :
   assert property (@(posedge clk_i) zero_ok);
+  f_syndrome :
+  assert property (@(posedge clk_i) syndrome_all_ok);
   f_pass :
   assert property (@(posedge clk_i) pass_ok);
   f_hold :
