@@ -242,6 +242,35 @@ module ldr_frame_rtl_fv
     end
   end
 
+  // ARRIVAL TIMES AND FRAME NUMBER
+  logic        [ NumLinks-2:0][CountW-1:0] arrival_q;
+  logic        [FrameNumW-1:0]             ref_frame_q;
+  logic signed [ NumLinks-2:0][  CountW:0] arrival_code;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      arrival_q   <= '0;
+      ref_frame_q <= '0;
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        if (arrive_i[l]) begin
+          arrival_q[l] <= since;
+        end
+      end
+      if (tbase.frame_edge & tbase.running & ~armed_q) begin
+        ref_frame_q <= tbase.frame;
+      end else if (armed_q & tbase.frame_edge) begin
+        ref_frame_q <= ref_frame_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      arrival_code[l] = $signed({1'b0, arrival_q[l]}) - (CountW + 1)'(Comp);
+    end
+  end
+
   // PROPERTIES
   // Once locked, every frame lasts FrameCycles - 1 cycles plus the slack the reference chose,
   // and the channel never leaves its frame.
@@ -272,6 +301,50 @@ module ldr_frame_rtl_fv
       cover (seen_edge_q && tbase.frame_edge);
     end
   end
+
+  // MEASUREMENT AND SENDER
+  // Each fault-free link is counted at the decision with the code arrival cycle minus
+  // link_comp. The channel itself sends its marker on every edge with the next frame number
+  // and a running state, and slack flits only in slack cycles.
+  logic checked;
+
+  assign checked = rst_ni & ~first_q & armed_q;
+
+  code_is_arrival0 :
+  assert property (@(posedge clk_i) !(checked && decide) || (u_dut.meas_valid[0] && ($signed(
+      u_dut.meas[0]
+  ) == arrival_code[0][MeasW-1:0])));
+
+  code_is_arrival1 :
+  assert property (@(posedge clk_i) !(checked && decide) || (u_dut.meas_valid[1] && ($signed(
+      u_dut.meas[1]
+  ) == arrival_code[1][MeasW-1:0])));
+
+  faulty_code_range :
+  assert property (@(posedge clk_i) !(checked && decide) || !u_dut.meas_valid[2] || (($signed(
+      u_dut.meas[2]
+  ) >= -WindowCode) && ($signed(
+      u_dut.meas[2]
+  ) <= WindowCode)));
+
+  marker_on_each_edge :
+  assert property (@(posedge clk_i) !checked ||
+                   ((tbase.tx_ctrl == CtrlMarker) == tbase.frame_edge));
+
+  marker_running_state :
+  assert property (@(posedge clk_i) !checked || !tbase.frame_edge ||
+                   (tbase.tx_state == StateLocked) || (tbase.tx_state == StateStarted));
+
+  frame_number_steps :
+  assert property (@(posedge clk_i) !checked ||
+                   (tbase.frame == (tbase.frame_edge ? ref_frame_q + 1'b1 : ref_frame_q)));
+
+  active_slots :
+  assert property (@(posedge clk_i) !checked ||
+                   (tbase.active == (since <= CountW'(FrameCycles - 2))));
+
+  slack_flits :
+  assert property (@(posedge clk_i) !checked || ((tbase.tx_ctrl == CtrlSlack) == !tbase.active));
 
   // REFINEMENT MAP
   // Once armed, the reference and the design agree on the position, the held measurements
@@ -319,6 +392,13 @@ module ldr_frame_rtl_fv
         if (sent_q[l] && (since > CountW'(EarliestArrival)) && (since <= CountW'(DecidePos))) begin
           assert (ref_valid_q[l] && ($signed(ref_code_q[l]) >= SkewLow) &&
                   ($signed(ref_code_q[l]) <= SkewHigh));
+        end
+        if (sent_q[l] && (since > CountW'(EarliestArrival))) begin
+          assert ((arrival_q[l] >= CountW'(EarliestArrival)) &&
+                  (arrival_q[l] <= CountW'(LatestArrival)));
+        end
+        if (sent_q[l] && (since > CountW'(EarliestArrival)) && (since <= CountW'(DecidePos))) begin
+          assert (ref_code_q[l] == arrival_code[l]);
         end
         if (since > CountW'(DecidePos)) begin
           assert (!ref_valid_q[l]);

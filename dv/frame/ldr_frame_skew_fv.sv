@@ -6,47 +6,58 @@ module ldr_frame_skew_fv
     parameter int Unit = 16,  // model time steps per clock cycle
     parameter int DriftMax = 7,  // per channel and frame, 0.44 cycles
     parameter int SpreadMax = 3,
+    parameter int LateWindow = 2,  // steps before a clock edge where a code may be one more
+    parameter int LinkPhase = 0,  // largest fixed fraction of a cycle in a link delay, in steps
     localparam int Good = NumChannels - 1,
-    localparam int PosW = 10,
-    localparam int PosInitW = 6
+    localparam int StartOffset = SpreadMax * Unit,
+    localparam int UnitW = $clog2(Unit),
+    localparam int PosW = UnitW + 6,
+    localparam int PosInitW = UnitW + 3,
+    localparam int DriftW = UnitW + 1
 ) (
     input logic clk_i,
 
     // FREE INPUTS
-    input logic [NumChannels-2:0][         4:0] drift_i,        // signed steps this frame
-    input logic [NumChannels-2:0]               fault_valid_i,  // faulty marker in the window
-    input logic [NumChannels-2:0][   MeasW-1:0] fault_meas_i,   // faulty code at each receiver
-    input logic [NumChannels-2:0][         1:0] late_i,         // synchronizer takes a cycle more
-    input logic [NumChannels-3:0][PosInitW-1:0] start_i         // initial edge of channels 1 and 2
+    input logic [NumChannels-2:0][DriftW-1:0] drift_i,  // signed steps this frame
+    input logic [NumChannels-2:0] fault_valid_i,  // faulty marker in the window
+    input logic [NumChannels-2:0][MeasW-1:0] fault_meas_i,  // faulty code at each receiver
+    input logic [NumChannels-2:0][1:0] late_i,  // synchronizer takes a cycle more
+    input logic [NumChannels-3:0][PosInitW-1:0] start_i,  // channels 1 and 2, SpreadMax early
+    input logic [NumChannels-2:0][1:0][UnitW-1:0] link_phase_i  // taken in the first frame
 );
 
   // EDGE POSITIONS
   // Edges are kept relative to channel 0, in model steps.
-  logic                              first_q = 1'b1;
-  logic signed [PosW-1:0]            edge_q         [Good];
-  logic signed [PosW-1:0]            edge_d         [Good];
-  logic        [Good-1:0]            valid          [Good];
-  logic        [Good-1:0][MeasW-1:0] meas           [Good];
-  logic        [     1:0]            slack          [Good];
-  logic signed [PosW-1:0]            spread;
-  logic signed [PosW-1:0]            highest;
-  logic signed [PosW-1:0]            lowest;
-  logic        [Good-1:0]            drift_ok;
-  logic        [Good-2:0]            start_ok;
+  logic                                             first_q = 1'b1;
+  logic signed [    PosW-1:0]                       edge_q         [Good];
+  logic signed [    PosW-1:0]                       edge_d         [Good];
+  logic        [    Good-1:0]                       valid          [Good];
+  logic        [    Good-1:0][MeasW-1:0]            meas           [Good];
+  logic        [         1:0]                       slack          [Good];
+  logic signed [    PosW-1:0]                       spread;
+  logic signed [    PosW-1:0]                       highest;
+  logic signed [    PosW-1:0]                       lowest;
+  logic        [    Good-1:0]                       drift_ok;
+  logic        [    Good-2:0]                       start_ok;
+  logic        [PosInitW-1:0]                       start_high;
+  logic        [PosInitW-1:0]                       start_low;
+  logic        [    Good-1:0][      1:0][UnitW-1:0] phase_q;
+  logic        [    Good-1:0]                       phase_ok;
 
   // QUANTIZED MEASUREMENT
-  // A remote edge t cycles after the local one reads as ceil(t). Within an eighth of a cycle
+  // A remote edge t cycles after the local one reads as ceil(t + phase), where the phase is
+  // the fixed fraction of a cycle in the link delay beyond link_comp. Within LateWindow steps
   // before a local clock edge the synchronizer may take one cycle more.
   function automatic logic [MeasW-1:0] code(input logic signed [PosW-1:0] local_edge,
                                             input logic signed [PosW-1:0] remote_edge,
                                             input logic late);
-    logic signed [PosW-1:0] distance;
-    logic signed [PosW-1:0] rounded;
-    logic        [     3:0] fraction;
+    logic signed [ PosW-1:0] distance;
+    logic signed [ PosW-1:0] rounded;
+    logic        [UnitW-1:0] fraction;
     distance = remote_edge - local_edge;
-    rounded  = (distance + PosW'(Unit - 1)) >>> 4;
-    fraction = distance[3:0];
-    if (late && ((fraction == 4'd0) || (fraction >= 4'd14))) begin
+    rounded  = (distance + PosW'(Unit - 1)) >>> UnitW;
+    fraction = distance[UnitW-1:0];
+    if (late && ((fraction == '0) || (fraction >= UnitW'(Unit - LateWindow)))) begin
       rounded = rounded + 1'b1;
     end
     return rounded[MeasW-1:0];
@@ -55,8 +66,8 @@ module ldr_frame_skew_fv
   always_comb begin
     for (int i = 0; i < Good; i++) begin
       valid[i]   = {fault_valid_i[i], 1'b1, 1'b1};
-      meas[i][0] = code(edge_q[i], edge_q[(i+1)%Good], late_i[i][0]);
-      meas[i][1] = code(edge_q[i], edge_q[(i+2)%Good], late_i[i][1]);
+      meas[i][0] = code(edge_q[i], edge_q[(i+1)%Good] + PosW'(phase_q[i][0]), late_i[i][0]);
+      meas[i][1] = code(edge_q[i], edge_q[(i+2)%Good] + PosW'(phase_q[i][1]), late_i[i][1]);
       meas[i][2] = fault_meas_i[i];
     end
   end
@@ -89,7 +100,8 @@ module ldr_frame_skew_fv
     first_q <= 1'b0;
     for (int i = 0; i < Good; i++) begin
       if (first_q) begin
-        edge_q[i] <= (i == 0) ? '0 : PosW'($signed({1'b0, start_i[i-1]})) - PosW'(Unit);
+        edge_q[i]  <= (i == 0) ? '0 : PosW'($signed({1'b0, start_i[i-1]})) - PosW'(StartOffset);
+        phase_q[i] <= link_phase_i[i];
       end else begin
         edge_q[i] <= edge_d[i];
       end
@@ -101,8 +113,16 @@ module ldr_frame_skew_fv
     for (int i = 0; i < Good; i++) begin
       drift_ok[i] = ($signed(drift_i[i]) <= DriftMax) && ($signed(drift_i[i]) >= -DriftMax);
     end
+    start_high = PosInitW'(StartOffset);
+    start_low  = PosInitW'(StartOffset);
     for (int i = 0; i < Good - 1; i++) begin
-      start_ok[i] = (start_i[i] <= PosInitW'(2 * Unit));
+      start_ok[i] = (start_i[i] <= PosInitW'(2 * StartOffset));
+      if (start_i[i] > start_high) start_high = start_i[i];
+      if (start_i[i] < start_low) start_low = start_i[i];
+    end
+    for (int i = 0; i < Good; i++) begin
+      phase_ok[i] = (link_phase_i[i][0] <= UnitW'(LinkPhase)) &&
+                    (link_phase_i[i][1] <= UnitW'(LinkPhase));
     end
     highest = edge_q[0];
     lowest  = edge_q[0];
@@ -116,8 +136,12 @@ module ldr_frame_skew_fv
   drift_bound :
   assume property (@(posedge clk_i) &drift_ok);
 
+  // Any start with the edges within SpreadMax cycles, so the bound is shown to be inductive.
   start_bound :
-  assume property (@(posedge clk_i) &start_ok);
+  assume property (@(posedge clk_i) &start_ok && (start_high - start_low <= PosInitW'(StartOffset)));
+
+  phase_bound :
+  assume property (@(posedge clk_i) &phase_ok);
 
   // Frame edges of the fault-free channels stay within three cycles of each other.
   skew_bound :

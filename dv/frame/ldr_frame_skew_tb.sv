@@ -6,14 +6,17 @@ module ldr_frame_skew_tb;
   localparam int Frames = 200000;
   localparam int Good = NumChannels - 1;
 
-  logic                       clk;
-  logic [Good-1:0][      4:0] drift;
-  logic [Good-1:0]            fault_valid;
-  logic [Good-1:0][MeasW-1:0] fault_meas;
-  logic [Good-1:0][      1:0] late;
-  logic [Good-2:0][      5:0] start;
-  int                         worst;
-  int                         rate        [Good];
+  logic                            clk;
+  logic [Good-1:0][      4:0]      drift;
+  logic [Good-1:0]                 fault_valid;
+  logic [Good-1:0][MeasW-1:0]      fault_meas;
+  logic [Good-1:0][      1:0]      late;
+  logic [Good-2:0][      6:0]      start;
+  logic [Good-1:0][      1:0][3:0] link_phase;
+  logic [Good-1:0]                 any_valid;
+  logic [Good-1:0][MeasW-1:0]      any_meas;
+  int                              worst;
+  int                              rate        [Good];
 
   ldr_frame_skew_fv u_model (
       .clk_i        (clk),
@@ -21,7 +24,14 @@ module ldr_frame_skew_tb;
       .fault_valid_i(fault_valid),
       .fault_meas_i (fault_meas),
       .late_i       (late),
-      .start_i      (start)
+      .start_i      (start),
+      .link_phase_i (link_phase)
+  );
+
+  ldr_frame_skew_sym_fv u_symmetry (
+      .clk_i  (clk),
+      .valid_i(any_valid),
+      .meas_i (any_meas)
   );
 
   // Each channel keeps one rate for a stretch of frames, at the extremes most of the time.
@@ -34,15 +44,18 @@ module ldr_frame_skew_tb;
       fault_valid[i] = ($urandom_range(7) != 0);
       fault_meas[i] = MeasW'($urandom_range(2 * MeasWindow) - MeasWindow);
       late[i] = 2'($urandom_range(3));
+      any_valid[i] = 1'($urandom_range(1));
+      any_meas[i] = MeasW'($urandom_range(31));
     end
     for (int i = 0; i < Good - 1; i++) begin
-      start[i] = 6'($urandom_range(32));
+      start[i] = 7'(24 + $urandom_range(48));
     end
   endtask
 
   initial begin
     void'($urandom(7));
     worst = 0;
+    link_phase = '0;
     for (int i = 0; i < Good; i++) rate[i] = 0;
     clk = 1'b0;
     drive();

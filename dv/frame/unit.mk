@@ -28,9 +28,14 @@ lint-frame:
 
 # The skew proof steps all three fault-free clocks one frame at a time. The locked proofs
 # check the frame clock RTL cycle by cycle against its reference, by 8-step induction.
+# skew_phase_limit must find its counterexample, a known limit of the skew bound.
 formal-frame:
 	@mkdir -p $(FRAME_DIR)
 	$(SBY) -f -d $(FRAME_DIR)/skew_proof dv/frame/ldr_frame_skew.sby prove
+	$(SBY) -f -d $(FRAME_DIR)/skew_phase4096 dv/frame/ldr_frame_skew.sby phase4096
+	$(SBY) -f -d $(FRAME_DIR)/skew_phase512 dv/frame/ldr_frame_skew.sby phase512
+	$(SBY) -f -d $(FRAME_DIR)/skew_phase_limit dv/frame/ldr_frame_skew.sby phase_limit
+	$(SBY) -f -d $(FRAME_DIR)/slack_symmetry dv/frame/ldr_frame_skew.sby slack_symmetry
 	$(SBY) -f -d $(FRAME_DIR)/locked512 dv/frame/ldr_frame_rtl.sby locked512
 	$(SBY) -f -d $(FRAME_DIR)/locked4096 dv/frame/ldr_frame_rtl.sby locked4096
 
@@ -50,11 +55,12 @@ $(FRAME_DIR)/rec512/Vldr_frame_rec_tb $(FRAME_DIR)/rec4096/Vldr_frame_rec_tb: \
 	    || (cat $(@D)/build.log; exit 1)
 
 $(FRAME_DIR)/skew/Vldr_frame_skew_tb: rtl/ldr_frame_pkg.sv rtl/ldr_frame_slack.sv \
-    dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_tb.sv
+    dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_sym_fv.sv dv/frame/ldr_frame_skew_tb.sv
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-DECLFILENAME -O2 -j 3 \
 	    --top-module ldr_frame_skew_tb -Mdir $(@D) rtl/ldr_pkg.sv rtl/ldr_frame_pkg.sv \
-	    rtl/ldr_frame_slack.sv dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_tb.sv \
+	    rtl/ldr_frame_slack.sv dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_sym_fv.sv \
+	    dv/frame/ldr_frame_skew_tb.sv \
 	    > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 $(FRAME_DIR)/locked/Vldr_frame_rtl_fv_tb: rtl/ldr_frame.f $(wildcard rtl/ldr_frame*.sv) \
