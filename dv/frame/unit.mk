@@ -39,6 +39,16 @@ formal-frame:
 	$(SBY) -f -d $(FRAME_DIR)/locked512 dv/frame/ldr_frame_rtl.sby locked512
 	$(SBY) -f -d $(FRAME_DIR)/locked4096 dv/frame/ldr_frame_rtl.sby locked4096
 
+# The link's marker delivery, one link looped back through a PHY delay line in one clock
+# domain, at 16 cycles a frame and a 2-cycle PHY. BMC to depth 24, which covers the first
+# markers after the receiver aligns. Each further step doubles the run time.
+FORMAL += formal-link-marker
+.PHONY: formal-link-marker
+formal-link-marker:
+	@mkdir -p $(FRAME_DIR)
+	$(SBY) -f -d $(FRAME_DIR)/link_marker_reach dv/link/formal/ldr_link_marker.sby reach
+	$(SBY) -f -d $(FRAME_DIR)/link_marker_delay dv/link/formal/ldr_link_marker.sby delay
+
 $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb: \
     $(FRAME_DIR)/f%/Vldr_frame_tb: rtl/ldr_frame.f $(wildcard rtl/ldr_frame*.sv) \
     rtl/chk/ldr_frame_chk.sv dv/frame/ldr_frame_tb.sv
