@@ -692,3 +692,46 @@ Single-fault hypothesis
 
 The design masks one arbitrary faulty channel. While a channel is excluded or being
 rebuilt, a further fault is detected (erasure mode) but cannot always be masked.
+
+Frame skew bound
+----------------
+
+Frame edges of fault-free channels must stay within 3 cycles of each other. We prove this
+in two parts (:doc:`units/frame`, section Proofs). A frame-level model of three fault-free
+channels around the RTL median rule shows that edges within 3 cycles are within 3 cycles
+again one frame later, whatever the faulty channel sends. An induction on one frame clock
+RTL shows that a locked channel takes exactly the step the model assumes from the markers
+it receives, and sends its own marker as the model assumes. Both proofs are unbounded. The
+RTL proof runs at ``FrameCycles`` = 512 and 4,096, and the model at the drift of both.
+Together they give the bound for every frame after the first one in which all fault-free
+channels are locked with their edges within 3 cycles.
+
+The proofs take the following as given:
+
+* Each oscillator is within ±100 ppm, so a channel drifts by at most 0.41 cycles in a
+  4,096-cycle frame.
+* A marker sent at a remote edge ``t`` cycles after the local edge arrives
+  ``L + ceil(t + p)`` cycles after the local edge, where ``L`` is the link's
+  ``link_comp`` and ``p`` is a fixed fraction of a cycle. When ``t + p`` is within 1/8 cycle
+  below a whole cycle, it may arrive one cycle later. The bound is proved for ``p`` up to
+  2/64 cycle at 4,096 cycles a frame and up to 12/16 at 512. From ``p`` = 3/64 at 4,096
+  the model finds edges more than 3 cycles apart.
+* A marker of a fault-free channel arrives once, with its fields as sent.
+* At most one channel is faulty. Its markers may arrive at any time with any fields, and
+  differently on each of its links (a two-faced sender).
+
+The link RTL is checked for the third point and for ``L`` by a BMC of depth 24, at 16
+cycles a frame and a 2-cycle PHY (``make formal-link-marker``). With the receive clock
+equal to the core clock, a marker whose flit reaches a receiver in sync arrives exactly
+once, with its fields, 6 cycles plus the PHY latency after the sender's edge cycle, and
+nothing else arrives. With the 12-cycle PHY this is 18 cycles. In the real link the receive
+half runs on the PHY's recovered clock, which lags the sender's core clock by some
+fraction ``φ`` of a cycle, and the marker then arrives ``17 + ceil(t + φ)`` cycles after
+the local edge. So ``L`` is 17, as ``LinkCompReset`` and the link testbench (17 cycles, 18
+at some phases) give, and ``p`` is ``φ``.
+
+Note that ``φ`` depends on the PHY and the line, and nothing in this design bounds it. The
+skew bound is therefore proved only for links whose recovered clock is within 2/64 cycle
+(65 ps) of the sender's clock phase, and the four-channel frame testbench covers only
+``p`` = 0. The start and late join are checked by simulation only, and no proof holds more
+than one frame clock RTL instance.

@@ -291,59 +291,178 @@ exactly four frames after the first, with the same frame number, so that the rec
 stamps (``FrameW + 2`` bits) coincide. The first record has expired and the channel must
 stay in announce.
 
-The skew proof (``make formal-frame``) is a frame-level model of three fault-free clocks
-around the ``ldr_frame_slack`` of the RTL. Edges are kept in sixteenths of a cycle
-relative to one channel. Each frame every channel drifts by any amount up to 7/16 of a
-cycle (more than the 0.41 cycles of 100 ppm in a 4,096-cycle frame, and far more than in a
-reduced frame), the measurement is ``ceil(t)`` with one cycle more allowed within an eighth
-of a cycle before a clock edge, and the faulty code at each receiver is free. From a start
-within ±1 cycle of each other, abc pdr proves that the edges stay within 3 cycles, with no
-depth bound. The same property is the concurrent assertion ``skew_bound`` in the model, which the
-test target also runs in Verilator. The proof fails, as it should, with a bound of 2
-cycles or a drift of 12/16, and the random run reaches the bound of 3 cycles exactly, so
-the model leaves no margin (the 4,096-cycle sweeps, with real rates, stay under 2.6).
+Proofs
+~~~~~~
 
-The locked proof (also ``make formal-frame``) runs on the frame clock RTL itself,
-cycle by cycle, at 512 and at 4,096 cycles a frame. The harness ``ldr_frame_rtl_fv``
-holds one ``ldr_frame`` with ``cfg.link_comp`` at ``LinkCompReset`` and a reference model
-of the locked rule written from this page. It has its own cycle count since the last
-edge, its own copy of the three held codes and its own median and dead band. Its
-environment is as follows:
+The skew bound is proved in two parts, both run by ``make formal-frame``. The skew model
+steps three fault-free clocks one frame at a time around the ``ldr_frame_slack`` of the
+RTL. The locked proof checks one ``ldr_frame`` cycle by cycle and shows that, once locked,
+it takes exactly the step the model assumes. The model shows that edges within 3 cycles
+stay within 3 cycles. The locked proof needs remote edges within 3 cycles in the frame it
+steps, which the model gives for the frame before, so the two together hold frame after
+frame from the first frame in which every fault-free channel is locked with its edges
+within 3 cycles.
+
+**Skew model.** ``ldr_frame_skew_fv`` keeps the edges of the three fault-free channels in
+steps of ``1/Unit`` cycle, relative to channel 0. In each frame:
+
+* every channel drifts by any amount up to ``DriftMax`` steps, chosen again every frame;
+* a fault-free link reads a remote edge ``t`` cycles after the local one as
+  ``ceil(t + p)``, where ``p`` is a fixed fraction of a cycle of that link (at most
+  ``LinkPhase`` steps), and one more when ``t + p`` lies within ``LateWindow`` steps before
+  a whole cycle;
+* the faulty channel's code at each receiver is any 5-bit value, or missing;
+* each channel's next edge moves by its slack minus one cycle plus its drift.
+
+The start is any set of edges within 3 cycles of each other, so the bound is proved to be
+inductive and not only reachable from one start. The property is the concurrent assertion
+``skew_bound``, which ``make test-frame`` also runs in Verilator over 200,000 random frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - step
+     - drift per frame
+     - link phase, capture window
+     - engine
+     - result
+   * - ``prove``
+     - 1/16
+     - 7/16 (4,096-cycle frame)
+     - 0, 2/16
+     - abc pdr
+     - proved, unbounded, 9 s
+   * - ``phase4096``
+     - 1/64
+     - 27/64 (4,096-cycle frame)
+     - up to 2/64, 8/64
+     - abc pdr
+     - proved, unbounded, 29 s
+   * - ``phase512``
+     - 1/16
+     - 1/16 (512-cycle frame)
+     - up to 12/16, 2/16
+     - abc pdr
+     - proved, unbounded, 8 s
+   * - ``phase_limit``
+     - 1/64
+     - 27/64
+     - up to 4/64, 8/64
+     - smtbmc yices, depth 12
+     - counterexample expected and found, spread 3.02 cycles after 3 frames, 1 s
+   * - ``slack_symmetry``
+     - ``ldr_frame_slack`` alone
+     -
+     -
+     - abc pdr
+     - proved, under 1 s
+
+The times were taken on a shared machine and were up to twice as long under load.
+
+A drift of 7/16 or 27/64 cycle is more than the 0.41 cycles that 100 ppm gives over a
+4,096-cycle frame with 2 slack cycles, and 1/16 is more than the 0.05 cycles of a 512-cycle
+frame. The margin is small. With a link phase of 3/64 (or 1/16 at the coarser step) the
+bound fails at 4,096 cycles a frame, and at 512 it fails from a phase of 13/16.
+``phase_limit`` keeps the counterexample in the flow as a known limit, and it fails its
+target if the counterexample disappears. ``slack_symmetry`` shows that the slack does not
+depend on which link carries which code, so the model may put the faulty channel on link 2
+of every receiver.
+
+**Locked proof.** The harness ``ldr_frame_rtl_fv`` holds one ``ldr_frame`` with
+``cfg.link_comp`` at ``LinkCompReset`` (``L`` = 17) and a reference of the locked rule
+written from this page. The reference has its own cycle count since the last edge, its
+own copy of the three held codes, and its own median and dead band. Its environment is as
+follows:
 
 * Links 0 and 1 stand for fault-free channels. While the channel runs, each delivers
   exactly one marker a frame, with the local frame number and a running state, between
-  ``L - 3`` and ``L + 4`` cycles after the local edge (``L`` = 17). This is any remote
-  edge within 3 cycles, in any order and with any drift from frame to frame, plus the
-  synchronizer cycle.
-* Link 2 is free in every cycle: arrivals, kind, frame number, state, sub-frame and
-  ``aligned``, which covers a two-faced channel.
-* Before the channel locks, every input is free. The reference starts at the first
-  locked edge from the codes the design holds at that point.
+  ``L - 3`` and ``L + 4`` cycles after the local edge. This is any remote edge within 3
+  cycles, in any order and with any drift from frame to frame, plus the synchronizer cycle.
+* Link 2 is free in every cycle (arrivals, kind, frame number, state, sub-frame and
+  ``aligned``), which covers a two-faced channel.
+* Before the channel locks, every input is free. The reference starts at the first locked
+  edge from the codes the design holds at that point.
 
-From that edge on, the proof shows that every frame lasts exactly ``FrameCycles - 1``
-cycles plus the slack the reference chose, that the design's slack decision equals the
-reference's, that its held codes equal the reference's and that it never leaves the
-locked state. It is an 8-step induction (smtbmc with yices), so it holds at any depth. A
-strengthening set of invariants ties the design's position, slack and measurements to the
-reference. ``ldr_frame_rtl_fv_tb`` runs the same harness in simulation through a join, a
-lock and 400 locked frames with assertions on, to show that the assumptions leave room
-for long runs. Moving the ahead threshold of ``ldr_frame_slack`` to +3, or narrowing the
-window of ``ldr_frame_rx`` by one code, makes the induction fail.
+From that edge on, the proof shows the following at 512 and at 4,096 cycles a frame:
 
-The two proofs together give the skew bound. The locked proof shows that each RTL frame
-clock takes the step that the skew model assumes, from codes ``ceil(t)`` or one more,
-given remote edges within 3 cycles. The skew model then shows that from edges within 3
-cycles the next edges are within 3 cycles again.
+* every frame lasts exactly ``FrameCycles - 1`` cycles plus the slack the reference chose,
+  and the channel never leaves the locked state;
+* the slack decided at position 96 equals the reference's median rule on the held codes;
+* at the decision, links 0 and 1 are counted with the code arrival cycle minus
+  ``link_comp``, and link 2 is either missing or within ±8 codes;
+* the channel sends its marker in every edge cycle and in no other, with state 3 or 4 and
+  a frame number one more than at the last edge, and it sends slack flits exactly in the
+  slack cycles.
+
+It is an 8-step induction (smtbmc with yices), so it holds at any depth. Each task takes
+a few seconds. A set of invariants ties the design's position, slack and measurements to the
+reference and makes the properties inductive. ``ldr_frame_rtl_fv_tb`` runs the same
+harness in Verilator through a join, a lock and 400 locked frames, to show that the
+assumptions leave room for long runs. Moving the ahead threshold of ``ldr_frame_slack`` to
++3, narrowing the window of ``ldr_frame_rx`` by one code, sending the marker one cycle
+late or counting frames by two makes the induction fail.
+
+**Link proof.** ``ldr_link_marker_formal`` loops one ``ldr_link`` back through a PHY
+delay line, with the receive clock equal to the core clock, and drives its time base as a
+locked frame clock with free payloads, slack and release requests. It shows that a marker
+whose flit reaches the receiver in sync arrives exactly once, ``PhyLatency + 6`` cycles
+after the sender's edge cycle, with its kind, frame number and state, and that nothing
+else arrives. This is a BMC of depth 24 (abc bmc3) at 16 cycles a frame and a 2-cycle
+PHY, which takes about a minute. A cover reaches a checked arrival in 19 steps, so the BMC
+covers the first markers after the receiver aligns. ``make formal-link-marker`` runs
+both. With the 12-cycle
+PHY the delay is 18 cycles in one clock domain, which is ``17 + ceil(t + φ)`` for a
+receive clock ``φ`` of a cycle behind the sender's clock. So ``L`` = 17 and ``p`` = ``φ``.
+
+**Assumptions of the model.** Each assumption of the skew model is either proved on the RTL
+or is a property of the clocks and links stated in the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - skew model assumes
+     - discharged by
+   * - frame length ``FrameCycles - 1`` plus the slack
+     - locked proof
+   * - slack from the median rule of the held codes
+     - locked proof, and the model holds the RTL ``ldr_frame_slack``
+   * - a fault-free code is ``ceil(t + p)``, or one more in the capture window
+     - locked proof for code = arrival cycle minus ``link_comp``. The arrival cycle
+       ``L + ceil(t + p)`` is a link assumption of the specification, whose ``L`` the link
+       proof checks. Nothing bounds ``p``.
+   * - a faulty code is anything or missing
+     - locked proof (missing or within ±8 codes), and ``slack_symmetry`` for the link it
+       arrives on
+   * - a fault-free sender sends one marker a frame at its edge, with a running state and
+       the receiver's frame number
+     - locked proof on the sender for the edge, state and frame count, and the link proof
+       for delivery once with the fields as sent. The equal frame numbers at lock come from
+       the start.
+   * - drift per frame
+     - clock assumption of ±100 ppm
+   * - remote edges within 3 cycles (locked proof)
+     - skew model, for the frame before
+   * - every fault-free channel locked with its edges within 3 cycles
+     - not proved, see the start argument above
 
 Not covered:
 
 * No proof holds three frame clock RTL instances at once. A BMC of one instance from
   reset reaches only about 75 cycles in a minute, far from the first locked frame, so we
   did not try one with four.
-* The locked proof takes ``L``, the marker arrival delay, as given. The link testbench
-  measures it (17 cycles, 18 at some phases), and nothing proves it.
-* The skew model takes one step per frame, with the drift of a 4,096-cycle frame.
+* The skew bound is proved only for ``p`` up to 2/64 cycle at 4,096 cycles a frame. In the
+  real link ``p`` is the phase of the PHY's recovered clock behind the sender's clock,
+  which nothing in the design bounds, so for most lines the proofs do not give the bound.
+  With ``link_comp`` set one higher, ``p`` becomes negative, and the model also fails at
+  -8/16. The four-channel testbench delivers markers with ``p`` = 0.
+* The link proof is bounded and uses one clock, so the crossing from the recovered clock
+  is argued, not proved.
+* The skew model rounds edge positions to its step and moves all channels one frame at a
+  time.
 * The start argument above is not proved formally. It is checked by the scenarios listed.
+* A marker of a fault-free channel lost to a link error leaves that link missing for one
+  frame. The model does not combine this with a faulty fourth channel.
 * A faulty channel combined with a fault-free channel held in reset is outside the single
   fault hypothesis. A group that formed then may drop its frame and start again, within
   the time budget after the last reset release.
