@@ -257,8 +257,10 @@ The decode rules of the checker (``a_random_correct``, ``a_erasure_rebuild``,
 ``a_erasure_flag`` and ``a_decode``) are checked in simulation only. A task that left
 every share and the erasure mask free and proved them against the reference decode did
 not finish, even with the lemma above, because the reference must cancel the codeword
-in the same step as the comparison. It was removed. Two erasures, three or four
-erasures and double errors are therefore covered by the testbench and not by a proof.
+in the same step as the comparison. It was removed. A task for two or more erasures
+with no error, built on the same lemma, did not finish its induction step within six
+minutes and is not run either. Two erasures, three or four erasures and double errors
+are therefore covered by the testbench and not by a proof.
 
 .. list-table::
    :header-rows: 1
