@@ -161,8 +161,8 @@ and rebuilds each codeword from every pair of live symbols through the inverse o
 generator submatrix, which does not use the syndromes. It also evaluates the received
 word at ``alpha`` and ``alpha^2`` by Horner's rule, shifting by ``x`` instead of using
 the locator constants. Its concurrent assertions are listed below. The last five are
-also written as one-expression assertions under ``FORMAL`` (``f_`` in place of ``a_``)
-and are proved with the harness.
+also written as one-expression assertions under ``FORMAL`` (``f_zero`` for
+``a_zero_data``, otherwise ``f_`` in place of ``a_``) and are proved with the harness.
 
 .. list-table::
    :header-rows: 1
