@@ -26,6 +26,7 @@ test-link: $(LINK_BUILD)/Vldr_link_tb
 	$(LINK_RUN) +verilator+seed+16 +scenario=control_loss $(call COV_FILE,$(LINK_BUILD)/control_loss.dat)
 	$(LINK_RUN) +verilator+seed+17 +scenario=short_reset $(call COV_FILE,$(LINK_BUILD)/short_reset.dat)
 	$(LINK_RUN) +verilator+seed+18 +scenario=payloads $(call COV_FILE,$(LINK_BUILD)/payloads.dat)
+	$(LINK_RUN) +verilator+seed+19 +scenario=slack_run $(call COV_FILE,$(LINK_BUILD)/slack_run.dat)
 
 lint-link:
 	$(VLINT) --top-module ldr_link_lint $(LINK_RTL) dv/link/ldr_link_lint.sv
