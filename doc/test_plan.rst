@@ -422,10 +422,9 @@ Every test passed, and the known-failure list is empty.
 Coverage results
 ----------------
 
-Coverage builds of the ten unit testbenches and of the top-level testbench at
-``FrameCycles`` = 512, as ``make coverage`` makes them, with every unit test and the 43
-top-level tests at that frame length. The three tests at ``FrameCycles`` = 4096 were not
-in this run. Every cover point of the table above was hit.
+Coverage builds of the ten unit testbenches and of both top-level testbenches, as
+``make coverage`` makes them, with every unit test and all 46 top-level tests. Every
+test passed and every cover point of the table above was hit.
 
 .. list-table::
    :header-rows: 1
