@@ -19,7 +19,8 @@ module ldr_axi
 
   logic                        res_uncorr;
   logic                        rmw_valid;
-  logic                        rmw_multi;
+  logic                        rmw_valid_next;
+  logic                        rmw_multi_next;
   word_addr_t                  rmw_addr;
   logic       [WordIndexW-1:0] rmw_index;
   logic                        rmw_pop;
@@ -70,7 +71,8 @@ module ldr_axi
       .res_data_i      (res.data),
       .res_uncorr_i    (res_uncorr),
       .rmw_valid_i     (rmw_valid),
-      .rmw_multi_i     (rmw_multi),
+      .rmw_valid_next_i(rmw_valid_next),
+      .rmw_multi_next_i(rmw_multi_next),
       .rmw_addr_i      (rmw_addr),
       .rmw_index_i     (rmw_index),
       .rmw_pop_o       (rmw_pop),
@@ -106,7 +108,8 @@ module ldr_axi
       .bvalid_o         (axi.bvalid),
       .bready_i         (axi.bready),
       .rmw_valid_o      (rmw_valid),
-      .rmw_multi_o      (rmw_multi),
+      .rmw_valid_next_o (rmw_valid_next),
+      .rmw_multi_next_o (rmw_multi_next),
       .rmw_addr_o       (rmw_addr),
       .rmw_index_o      (rmw_index),
       .rmw_pop_i        (rmw_pop),

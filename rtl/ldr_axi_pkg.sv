@@ -57,11 +57,11 @@ package ldr_axi_pkg;
   endfunction
 
   // Not INCR, longer than 16 beats, wider than the bus or past a 4 KiB boundary.
-  // ARREADY depends on this rule, so it is written for depth. A legal burst crosses when its
-  // beat index in the page plus ARLEN carries out, and only the top 16 beats of a page can
-  // carry, so each size needs a 4-bit carry and an AND of the page bits above it. The
-  // length and size limits test the upper bits, which is exact while MaxBurstBeats and
-  // MaxSize + 1 are powers of two.
+  // The rule lies between the AR input ports and the credit lookahead flop, so it is written
+  // for depth. A legal burst crosses when its beat index in the page plus ARLEN carries out,
+  // and only the top 16 beats of a page can carry, so each size needs a 4-bit carry and an
+  // AND of the page bits above it. The length and size limits test the upper bits, which is
+  // exact while MaxBurstBeats and MaxSize + 1 are powers of two.
   function automatic logic burst_error(input logic [PageW-1:0] offset, input logic [LenW-1:0] len,
                                        input logic [SizeW-1:0] size,
                                        input logic [BurstW-1:0] burst);

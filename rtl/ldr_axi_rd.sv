@@ -46,7 +46,8 @@ module ldr_axi_rd
 
     // RMW READS FROM THE WRITE FRONT END
     input  logic                        rmw_valid_i,
-    input  logic                        rmw_multi_i,       // two or more waiting
+    input  logic                        rmw_valid_next_i,  // one or more waiting next cycle
+    input  logic                        rmw_multi_next_i,  // two or more waiting next cycle
     input  word_addr_t                  rmw_addr_i,
     input  logic       [WordIndexW-1:0] rmw_index_i,
     output logic                        rmw_pop_o,
@@ -63,61 +64,62 @@ module ldr_axi_rd
   } beat_kind_e;
 
   // BURST BEING ISSUED
-  logic                        cur_valid_q;
-  logic       [  AxiAddrW-1:0] cur_addr_q;
-  logic       [     BeatW-1:0] cur_left_q;  // beats after the next one
-  logic       [     SizeW-1:0] cur_size_q;
-  logic                        cur_error_q;
+  logic cur_valid_q;
+  logic [AxiAddrW-1:0] cur_addr_q;
+  logic [BeatW-1:0] cur_left_q;  // beats after the next one
+  logic [SizeW-1:0] cur_size_q;
+  logic cur_error_q;
+  logic cur_valid_d;
+  logic [BeatW-1:0] cur_left_d;
 
-  logic                        issue_slot;
-  logic                        issue_beat;
-  logic                        issue_rmw;
+  logic issue_slot;
+  logic issue_beat;
+  logic issue_rmw;
 
   // AR GATING
-  logic                        ar_error;
-  logic                        taken_error;  // error of an accepted burst
-  logic       [      LenW-1:0] taken_len;
-  logic       [   CreditW-1:0] ar_credits;
-  logic       [   CreditW-1:0] credit_used_q;
-  logic       [   CreditW-1:0] credit_used_d;
-  len_mask_t                   credit_fits_q;  // bit k: k+1 credits are free
-  len_mask_t                   fits_pick;
-  logic                        credit_fits;
-  logic                        queue_clear;
-  logic                        ar_fire;
+  logic ar_error;
+  logic [CreditW-1:0] ar_credits;
+  logic [CreditW-1:0] credit_used_q;
+  logic [CreditW-1:0] credit_used_d;
+  logic room_q;  // a slot, 16 credits and no error burst
+  logic clear_q;  // nothing waits, whatever the next slot
+  logic clear_issue_q;  // nothing waits if the next slot issues
+  logic ar_fire;
 
   // RESULT RING
-  beat_kind_e                  ring_kind_q                                       [ResultDelay];
-  logic       [WordIndexW-1:0] ring_index_q                                      [ResultDelay];
-  logic       [     SlotW-1:0] ring_slot_q                                       [ResultDelay];
-  logic       [     RingW-1:0] ring_ptr_q;
-  beat_kind_e                  ring_kind_in;
-  beat_kind_e                  ring_kind;
-  logic       [     SlotW-1:0] ring_slot;  // transmit slot of the result due now
-  logic                        result_beat;
-  logic                        result_match;
-  logic                        result_fail;
+  beat_kind_e ring_kind_q[ResultDelay];
+  logic [WordIndexW-1:0] ring_index_q[ResultDelay];
+  logic [SlotW-1:0] ring_slot_q[ResultDelay];
+  logic [RingW-1:0] ring_ptr_q;
+  beat_kind_e ring_kind_in;
+  beat_kind_e ring_kind;
+  logic [SlotW-1:0] ring_slot;  // transmit slot of the result due now
+  logic result_beat;
+  logic result_match;
+  logic result_fail;
 
   // R BUFFER
-  logic       [     DataW-1:0] rbuf_data_q                                       [  RbufBeats];
-  logic                        rbuf_error_q                                      [  RbufBeats];
-  logic       [  RbufPtrW-1:0] rbuf_wr_q;
-  logic       [  RbufPtrW-1:0] rbuf_rd_q;
-  logic       [   CreditW-1:0] rbuf_count_q;
+  logic [DataW-1:0] rbuf_data_q[RbufBeats];
+  logic rbuf_error_q[RbufBeats];
+  logic [RbufPtrW-1:0] rbuf_wr_q;
+  logic [RbufPtrW-1:0] rbuf_rd_q;
+  logic [CreditW-1:0] rbuf_count_q;
 
   // READ BURSTS IN ORDER
-  logic       [       IdW-1:0] burst_id_q                                        [ BurstSlots];
-  logic       [      LenW-1:0] burst_len_q                                       [ BurstSlots];
-  logic                        burst_error_q                                     [ BurstSlots];
-  logic       [ BurstPtrW-1:0] burst_wr_q;
-  logic       [ BurstPtrW-1:0] burst_rd_q;
-  logic       [   BurstPtrW:0] burst_count_q;
-  logic                        error_busy_q;  // an error burst is not yet out
+  logic [IdW-1:0] burst_id_q[BurstSlots];
+  logic [LenW-1:0] burst_len_q[BurstSlots];
+  logic burst_error_q[BurstSlots];
+  logic [BurstPtrW-1:0] burst_wr_q;
+  logic [BurstPtrW-1:0] burst_rd_q;
+  logic [BurstPtrW:0] burst_count_q;
+  logic [BurstPtrW:0] burst_count_d;
+  logic error_busy_q;  // an error burst is not yet out
+  logic error_busy_d;
 
-  logic       [      LenW-1:0] beat_q;
-  logic                        r_fire;
-  logic                        entry_pop;
-  logic                        burst_pop;
+  logic [LenW-1:0] beat_q;
+  logic r_fire;
+  logic entry_pop;
+  logic burst_pop;
 
   // ISSUE
   // The open burst goes first, so an RMW read queued in the AR cycle waits behind it.
@@ -131,65 +133,64 @@ module ldr_axi_rd
 
   // AR HANDSHAKE
   assign ar_error = burst_error(araddr_i[PageW-1:0], arlen_i, arsize_i, arburst_i);
+  assign ar_credits = ar_error ? CreditW'(1) : CreditW'(arlen_i[BeatW-1:0]) + 1'b1;
 
-  // Registers load the error and ARLEN only with ARVALID high, so copies gated by ARVALID
-  // serve them and keep their load off the ARREADY path.
-  assign taken_error = arvalid_i && ar_error;
-  assign taken_len = arvalid_i ? arlen_i : '0;
-  assign ar_credits = taken_error ? CreditW'(1) : CreditW'(taken_len[BeatW-1:0]) + 1'b1;
+  // ARREADY is taken from flops only. The unit's own part is registered a cycle ahead from
+  // the next state, and the credit test asks for the longest burst whatever the request, so
+  // no AXI input reaches ARREADY. The two queue flops cover both kinds of the next slot,
+  // which is known only from the schedule flop in that cycle.
+  assign arready_o = rst_ni && active_i && started_i && !flush_i && (ar_kind_i == SlotProc) &&
+      room_q && (clear_q || ((req_kind_i == SlotProc) && clear_issue_q));
+  assign ar_fire = arvalid_i && arready_o;
 
-  // The credit check of every burst length is registered a cycle ahead, so that the AR
-  // payload reaches ARREADY through the error rule and a 16-way select only. The select
-  // takes the high ARLEN bits first, which leaves the low bits that start the 4 KiB carry
-  // with one load each.
+  // OPEN BURST
   always_comb begin
-    fits_pick = credit_fits_q;
-    for (int b = BeatW - 1; b >= 0; b--) begin
-      if (arlen_i[b]) begin
-        fits_pick = fits_pick >> (1 << b);
-      end
+    cur_valid_d = cur_valid_q;
+    cur_left_d  = cur_left_q;
+    if (active_i && flush_i) begin
+      cur_valid_d = 1'b0;
+    end else if (active_i && ar_fire) begin
+      cur_valid_d = 1'b1;
+      cur_left_d  = ar_error ? '0 : arlen_i[BeatW-1:0];
+    end else if (issue_beat) begin
+      cur_valid_d = (cur_left_q != '0);
+      cur_left_d  = cur_left_q - 1'b1;
     end
   end
-
-  // Bit 0 is set whenever any other bit is, so the single credit of an error burst can be
-  // ORed in last.
-  assign credit_fits = fits_pick[0] || (ar_error && credit_fits_q[0]);
-
-  // Nothing older may still wait for a processor slot in the next slot.
-  assign queue_clear = (!cur_valid_q || (issue_slot && (cur_left_q == '0))) &&
-      (!rmw_valid_i || (!rmw_multi_i && issue_slot && !cur_valid_q));
-
-  assign arready_o = rst_ni && active_i && started_i && !flush_i && (ar_kind_i == SlotProc) &&
-      queue_clear &&
-      (burst_count_q < (BurstPtrW + 1)'(BurstSlots)) && credit_fits &&
-      !error_busy_q;
-  assign ar_fire = arvalid_i && arready_o;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
-    end else if (active_i) begin
-      if (flush_i) begin
-        cur_valid_q <= 1'b0;
-      end else if (ar_fire) begin
-        cur_valid_q <= 1'b1;
-      end else if (issue_beat && (cur_left_q == '0)) begin
-        cur_valid_q <= 1'b0;
-      end
+    end else begin
+      cur_valid_q <= cur_valid_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    cur_left_q <= cur_left_d;
     if (active_i) begin
       if (ar_fire) begin
         cur_addr_q  <= araddr_i;
-        cur_left_q  <= taken_error ? '0 : taken_len[BeatW-1:0];
         cur_size_q  <= arsize_i;
-        cur_error_q <= taken_error;
+        cur_error_q <= ar_error;
       end else if (issue_beat) begin
         cur_addr_q <= next_addr(cur_addr_q, cur_size_q);
-        cur_left_q <= cur_left_q - 1'b1;
       end
+    end
+  end
+
+  // AR LOOKAHEAD
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      room_q        <= 1'b1;
+      clear_q       <= 1'b1;
+      clear_issue_q <= 1'b1;
+    end else begin
+      room_q <= (burst_count_d < (BurstPtrW + 1)'(BurstSlots)) &&
+          (credit_used_d <= CreditW'(RbufBeats - MaxBurstBeats)) && !error_busy_d;
+      clear_q <= !cur_valid_d && !rmw_valid_next_i;
+      clear_issue_q <= (!cur_valid_d || (cur_left_d == '0)) &&
+          (!rmw_valid_next_i || (!rmw_multi_next_i && !cur_valid_d));
     end
   end
 
@@ -276,14 +277,6 @@ module ldr_axi_rd
   end
 
   // CREDITS
-  function automatic len_mask_t fits_of(input logic [CreditW-1:0] used);
-    len_mask_t fits;
-    for (int unsigned k = 0; k < MaxBurstBeats; k++) begin
-      fits[k] = (used <= CreditW'(RbufBeats - 1 - k));
-    end
-    return fits;
-  endfunction
-
   always_comb begin
     credit_used_d = credit_used_q;
     if (active_i && flush_i) begin
@@ -296,10 +289,8 @@ module ldr_axi_rd
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       credit_used_q <= '0;
-      credit_fits_q <= fits_of('0);
     end else begin
       credit_used_q <= credit_used_d;
-      credit_fits_q <= fits_of(credit_used_d);
     end
   end
 
@@ -307,8 +298,34 @@ module ldr_axi_rd
   always_ff @(posedge clk_i) begin
     if (active_i && ar_fire) begin
       burst_id_q[burst_wr_q]    <= arid_i;
-      burst_len_q[burst_wr_q]   <= taken_len;
-      burst_error_q[burst_wr_q] <= taken_error;
+      burst_len_q[burst_wr_q]   <= arlen_i;
+      burst_error_q[burst_wr_q] <= ar_error;
+    end
+  end
+
+  always_comb begin
+    burst_count_d = burst_count_q;
+    error_busy_d  = error_busy_q;
+    if (active_i && flush_i) begin
+      burst_count_d = '0;
+      error_busy_d  = 1'b0;
+    end else if (active_i) begin
+      burst_count_d = burst_count_q + (BurstPtrW + 1)'(ar_fire) - (BurstPtrW + 1)'(burst_pop);
+      if (ar_fire && ar_error) begin
+        error_busy_d = 1'b1;
+      end else if (burst_pop && burst_error_q[burst_rd_q]) begin
+        error_busy_d = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      burst_count_q <= '0;
+      error_busy_q  <= 1'b0;
+    end else begin
+      burst_count_q <= burst_count_d;
+      error_busy_q  <= error_busy_d;
     end
   end
 
@@ -316,14 +333,10 @@ module ldr_axi_rd
     if (!rst_ni) begin
       burst_wr_q <= '0;
       burst_rd_q <= '0;
-      burst_count_q <= '0;
-      error_busy_q <= 1'b0;
       beat_q <= '0;
     end else if (active_i && flush_i) begin
       burst_wr_q <= '0;
       burst_rd_q <= '0;
-      burst_count_q <= '0;
-      error_busy_q <= 1'b0;
       beat_q <= '0;
     end else if (active_i) begin
       if (ar_fire) begin
@@ -331,12 +344,6 @@ module ldr_axi_rd
       end
       if (burst_pop) begin
         burst_rd_q <= burst_rd_q + 1'b1;
-      end
-      burst_count_q <= burst_count_q + (BurstPtrW + 1)'(ar_fire) - (BurstPtrW + 1)'(burst_pop);
-      if (ar_fire && taken_error) begin
-        error_busy_q <= 1'b1;
-      end else if (burst_pop && burst_error_q[burst_rd_q]) begin
-        error_busy_q <= 1'b0;
       end
       if (r_fire) begin
         beat_q <= rlast_o ? '0 : beat_q + 1'b1;

@@ -38,7 +38,8 @@ module ldr_axi_wr
 
     // RMW READS THROUGH THE READ FRONT END
     output logic                        rmw_valid_o,
-    output logic                        rmw_multi_o,
+    output logic                        rmw_valid_next_o,
+    output logic                        rmw_multi_next_o,
     output word_addr_t                  rmw_addr_o,
     output logic       [WordIndexW-1:0] rmw_index_o,
     input  logic                        rmw_pop_i,
@@ -116,6 +117,7 @@ module ldr_axi_wr
   logic [WordIndexW-1:0] rmw_wr_q;
   logic [WordIndexW-1:0] rmw_rd_q;
   logic [WordIndexW:0] rmw_count_q;
+  logic [WordIndexW:0] rmw_count_d;
   logic rmw_push;
 
   // RESTART FLUSH
@@ -334,30 +336,42 @@ module ldr_axi_wr
     end
   end
 
+  // The read front end registers its AR gate from the next count.
+  always_comb begin
+    rmw_count_d = rmw_count_q;
+    if (active_i && flush_i) begin
+      rmw_count_d = '0;
+    end else if (active_i) begin
+      rmw_count_d = rmw_count_q + (WordIndexW + 1)'(rmw_push) - (WordIndexW + 1)'(rmw_pop_i);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rmw_wr_q <= '0;
       rmw_rd_q <= '0;
       rmw_count_q <= '0;
-    end else if (active_i && flush_i) begin
-      rmw_wr_q <= '0;
-      rmw_rd_q <= '0;
-      rmw_count_q <= '0;
-    end else if (active_i) begin
-      if (rmw_push) begin
-        rmw_wr_q <= rmw_wr_q + 1'b1;
+    end else begin
+      rmw_count_q <= rmw_count_d;
+      if (active_i && flush_i) begin
+        rmw_wr_q <= '0;
+        rmw_rd_q <= '0;
+      end else if (active_i) begin
+        if (rmw_push) begin
+          rmw_wr_q <= rmw_wr_q + 1'b1;
+        end
+        if (rmw_pop_i) begin
+          rmw_rd_q <= rmw_rd_q + 1'b1;
+        end
       end
-      if (rmw_pop_i) begin
-        rmw_rd_q <= rmw_rd_q + 1'b1;
-      end
-      rmw_count_q <= rmw_count_q + (WordIndexW + 1)'(rmw_push) - (WordIndexW + 1)'(rmw_pop_i);
     end
   end
 
   assign rmw_valid_o = (rmw_count_q != '0);
-  assign rmw_multi_o = (rmw_count_q > (WordIndexW + 1)'(1));
+  assign rmw_valid_next_o = (rmw_count_d != '0);
+  assign rmw_multi_next_o = (rmw_count_d > (WordIndexW + 1)'(1));
   assign rmw_index_o = rmw_fifo_q[rmw_rd_q];
-  assign rmw_addr_o  = word_addr_q[rmw_fifo_q[rmw_rd_q]];
+  assign rmw_addr_o = word_addr_q[rmw_fifo_q[rmw_rd_q]];
 
   // RESTART FLUSH
   // RMWs still waiting for their exchange read and the words of a partly received burst are

@@ -962,29 +962,28 @@ module ldr_axi_tb;
     if (ar_drive.size() == 0) $fatal(1, "%s: AR taken without the credits it needs", test_name);
   endtask
 
-  // Bursts that need exactly the free credits, with R held back.
+  // Every burst waits for room for 16 beats, whatever it needs, with R held back.
   task automatic test_credit();
-    // 47 credits, then a single beat takes the last one
+    // 32 credits in use leave exactly 16, so a 16-beat burst fills the buffer
     p_rready = 0;
     rd(22'h2000, 15, 3, 1, 1);
     rd(22'h2080, 15, 3, 1, 2);
-    rd(22'h2100, 14, 3, 1, 3);
-    rd(22'h2180, 0, 3, 1, 4);
+    rd(22'h2100, 15, 3, 1, 3);
     wait_accepted(2000);
 
-    // an error burst needs one credit, so it waits for the first beat to leave
+    // an error burst needs one credit, but it too waits for 16
     rd(22'h0FF8, 3, 3, 1, 5);
     expect_refused(300);
     p_rready = 100;
     wait_idle(4000);
 
-    // 40 credits in use, so a 16-beat burst waits until 16 are free
+    // 33 credits in use, so even a single beat waits until one leaves
     p_rready = 0;
     rd(22'h2000, 15, 3, 1, 6);
     rd(22'h2080, 15, 3, 1, 7);
-    rd(22'h2100, 7, 3, 1, 8);
+    rd(22'h2100, 0, 3, 1, 8);
     wait_accepted(2000);
-    rd(22'h2200, 15, 3, 1, 9);
+    rd(22'h2200, 0, 3, 1, 9);
     expect_refused(300);
     p_rready = 100;
     wait_idle(4000);

@@ -30,6 +30,8 @@ test-axi: $(AXI_BUILD)/sim/Vldr_axi_tb
 lint-axi:
 	$(VLINT) --top-module ldr_axi_wrap $(AXI_RTL) dv/axi/ldr_axi_wrap.sv
 	$(SLANG) -q --top ldr_axi_wrap $(AXI_RTL) dv/axi/ldr_axi_wrap.sv
+	@mkdir -p $(AXI_BUILD)
+	$(YOSYS) -q -l $(AXI_BUILD)/paths.log -p 'read_slang --top ldr_axi_wrap $(AXI_IFS) -f rtl/ldr_codec.f -f rtl/ldr_axi.f dv/axi/ldr_axi_wrap.sv; script dv/axi/ldr_axi_paths.ys'
 
 formal-axi:
 	@mkdir -p $(AXI_BUILD)

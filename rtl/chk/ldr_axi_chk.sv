@@ -56,8 +56,6 @@ module ldr_axi_chk
     input logic [CreditW-1:0] rbuf_count,
     input logic [BurstPtrW:0] burst_count,
     input logic               error_busy,
-    input logic               rmw_valid,
-    input logic               rmw_multi,
 
     // WRITE FRONT END STATE
     input logic       [WordSlots-1:0] word_valid,
@@ -96,10 +94,32 @@ module ldr_axi_chk
   logic mon_due;
   logic latency_ok;
 
+  logic r_clean_q;  // R has not stalled since no burst was outstanding
+  logic mon_late;
+  logic on_time;
+
   assign mon_head = (mon_count_q != '0);
   assign mon_first = mon_head && (mon_beat_q == '0);
   assign mon_due = (mon_age_q[mon_rd_q] >= AgeW'(ReadLatency));
-  assign latency_ok = !active || (mon_head ? (!mon_first || (rvalid == mon_due)) : !rvalid);
+  assign mon_late = (mon_age_q[mon_rd_q] > AgeW'(ReadLatency));
+  assign latency_ok = !active || flush ||
+      (mon_head ? (!mon_first || (rvalid == mon_due)) : !rvalid);
+
+  // With R never stalled, older beats have always left in time, so the first beat of the
+  // oldest burst is never late, which makes its latency exactly ReadLatency.
+  assign on_time = !active || flush || !r_clean_q || !mon_first || !mon_late;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      r_clean_q <= 1'b1;
+    end else if (active) begin
+      if (flush || !mon_head) begin
+        r_clean_q <= 1'b1;
+      end else if (rvalid && !rready) begin
+        r_clean_q <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -212,8 +232,8 @@ module ldr_axi_chk
   end
 
   // ARREADY REFERENCE
-  // The plain form of the AR gate, with the 4 KiB check as an add and compare. ARREADY must
-  // match it on every cycle and for every payload.
+  // The plain form of the AR gate from the state of this cycle, with room for the longest
+  // burst whatever the request. ARREADY must match it on every cycle.
   function automatic logic ref_burst_error(input logic [PageW-1:0] offset,
                                            input logic [LenW-1:0] len, input logic [SizeW-1:0] size,
                                            input logic [BurstW-1:0] burst);
@@ -227,21 +247,23 @@ module ldr_axi_chk
     return page_end > (PageW + 1)'(1 << PageW);
   endfunction
 
-  logic               ref_error;
-  logic [CreditW-1:0] ref_credits;
-  logic               ref_issue_slot;
-  logic               ref_queue_clear;
-  logic               arready_ref;
-  logic               rule_ok;
+  logic ref_error;
+  logic ref_issue_slot;
+  logic ref_rmw_valid;
+  logic ref_rmw_multi;
+  logic ref_queue_clear;
+  logic arready_ref;
+  logic rule_ok;
 
   assign ref_error = ref_burst_error(araddr[PageW-1:0], arlen, arsize, arburst);
-  assign ref_credits = ref_error ? CreditW'(1) : CreditW'(arlen[BeatW-1:0]) + 1'b1;
   assign ref_issue_slot = active && !flush && (req_kind == SlotProc);
+  assign ref_rmw_valid = (rmw_count != '0);
+  assign ref_rmw_multi = (rmw_count > (WordIndexW + 1)'(1));
   assign ref_queue_clear = (!cur_valid || (ref_issue_slot && (cur_left == '0))) &&
-      (!rmw_valid || (!rmw_multi && ref_issue_slot && !cur_valid));
+      (!ref_rmw_valid || (!ref_rmw_multi && ref_issue_slot && !cur_valid));
   assign arready_ref = rst_ni && active && started && !flush && (ar_kind == SlotProc) &&
       ref_queue_clear && (burst_count < (BurstPtrW + 1)'(BurstSlots)) &&
-      ((CreditW'(RbufBeats) - credit_used) >= ref_credits) && !error_busy;
+      ((CreditW'(RbufBeats) - credit_used) >= CreditW'(MaxBurstBeats)) && !error_busy;
 
   // The write front end registers the same rule at the AW handshake.
   logic ar_rule;
@@ -285,6 +307,8 @@ module ldr_axi_chk
   // One expression each, so that the proof front end and the simulator read the same text.
   a_latency :
   assert property (@(posedge clk_i) !rst_ni || latency_ok);
+  a_on_time :
+  assert property (@(posedge clk_i) !rst_ni || (latency_ok && on_time));
   a_credit :
   assert property (@(posedge clk_i) !rst_ni || credit_ok);
   a_rlast :
@@ -317,10 +341,17 @@ module ldr_axi_chk
 `ifndef FORMAL
   // SEQUENCE FORMS FOR SIMULATION
   property p_first_beat;
-    @(posedge clk_i) disable iff (!rst_ni) (active && mon_first) |-> (rvalid == mon_due);
+    @(posedge clk_i) disable iff (!rst_ni || flush) (active && mon_first) |-> (rvalid == mon_due);
   endproperty
   a_first_beat :
   assert property (p_first_beat);
+
+  property p_constant_latency;
+    @(posedge clk_i) disable iff (!rst_ni || flush)
+        (active && r_clean_q && mon_first) |-> (rvalid == mon_due) && !mon_late;
+  endproperty
+  a_constant_latency :
+  assert property (p_constant_latency);
 
   a_r_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rvalid && !r_fire) |=>
@@ -405,8 +436,6 @@ bind ldr_axi ldr_axi_chk #(
     .rbuf_count  (u_rd.rbuf_count_q),
     .burst_count (u_rd.burst_count_q),
     .error_busy  (u_rd.error_busy_q),
-    .rmw_valid   (u_rd.rmw_valid_i),
-    .rmw_multi   (u_rd.rmw_multi_i),
     .word_valid  (u_wr.word_valid_q),
     .word_addr   (u_wr.word_addr_q),
     .rmw_count   (u_wr.rmw_count_q),
