@@ -132,8 +132,12 @@ Reads
   cycle whose slot belongs to the command phase, a scrub block or the marker, so a
   burst that meets them shows gaps.
 * ARREADY is high only when the first beat's slot is free, fewer than 8 bursts are
-  outstanding and the R buffer (48 beats) has room for the whole burst. RREADY
-  backpressure stalls new AR handshakes, never a beat already accepted.
+  outstanding and the R buffer (48 beats) has room for 16 beats, whatever the burst
+  asks for. RREADY backpressure stalls new AR handshakes, never a beat already
+  accepted. With RREADY held high, ARREADY is never low for want of room.
+* ARREADY depends on no AXI input. It is driven from registers, gated only by
+  ``rst_ni``, which reaches it combinationally because no port may accept a transfer
+  in the first cycle of a reset.
 * A read beat whose word is uncorrectable returns zero data with SLVERR. The other
   beats of the burst are unaffected.
 * A burst that is not INCR, an INCR burst of more than 16 beats, or a burst that
@@ -156,6 +160,8 @@ Writes
   SLVERR.
 * B responses leave in AW order, each once every word of its burst is queued for the
   share array.
+* AWREADY and WREADY depend on no AXI input. Like ARREADY, they are gated by
+  ``rst_ni`` combinationally.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

@@ -289,6 +289,14 @@ beat is ``n = A + 5``, modulo the frame's slot count.
 Later beats take the next processor slots in order. A register in this pipeline
 advances only in slots, so a slack cycle between two stages changes no count.
 
+The AR handshake in slot ``A`` also requires that no earlier beat or RMW read still waits
+for a processor slot in ``A+1``, that fewer than 8 bursts are outstanding, that no error
+burst is still sending beats and that the R buffer has room for 16 beats. The last
+condition does not depend on the request, so ARREADY is registered one slot ahead from
+the next state of the AXI front end and no AXI input reaches it. The burst then reserves
+only the credits it needs (one per beat, one for an error burst). With RREADY high at
+most 31 credits are in use at a handshake, so the 48-beat buffer never holds back a read.
+
 Ordering and hazards
 --------------------
 

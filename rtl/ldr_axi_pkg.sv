@@ -26,6 +26,14 @@ package ldr_axi_pkg;
   localparam int unsigned WriteBursts = 4;  // AW accepted and B not yet sent
   localparam int unsigned WriteTagW = $clog2(WriteBursts);
 
+  // kind of the beat issued in a slot, kept in the result ring
+  typedef enum logic [1:0] {
+    BeatNone  = 2'd0,
+    BeatRead  = 2'd1,
+    BeatError = 2'd2,
+    BeatRmw   = 2'd3
+  } beat_kind_e;
+
   typedef logic [WordAddrW-1:0] word_addr_t;
   typedef logic [MaxBurstBeats-1:0] len_mask_t;  // one bit per legal burst length
 

@@ -56,13 +56,6 @@ module ldr_axi_rd
     output logic                        rmw_done_fail_o
 );
 
-  typedef enum logic [1:0] {
-    BeatNone  = 2'd0,
-    BeatRead  = 2'd1,
-    BeatError = 2'd2,
-    BeatRmw   = 2'd3
-  } beat_kind_e;
-
   // BURST BEING ISSUED
   logic cur_valid_q;
   logic [AxiAddrW-1:0] cur_addr_q;

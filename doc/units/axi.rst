@@ -37,8 +37,10 @@ An AR handshake is taken in active cycle ``A`` only when all of the following ho
 * ``tbase.started`` is high and ``sched.ar_kind`` is ``SlotProc``.
 * No earlier read beat or RMW read will still wait for a processor slot in ``A+1``.
 * Fewer than ``MaxOutstandingReads`` (8) bursts are outstanding.
-* The R buffer has credits for the whole burst, or one credit for an error burst.
+* At least 16 credits of the R buffer are free, whatever the burst needs.
 * No error burst is still sending beats.
+
+An accepted burst reserves the credits it needs, one per beat or one for an error burst.
 
 The accepted burst becomes the open burst. In every active cycle whose
 ``sched.req_kind`` is ``SlotProc``, the open burst issues its next beat with
@@ -83,34 +85,41 @@ cycle after the last older beat has left.
 ARREADY timing
 ~~~~~~~~~~~~~~
 
-ARREADY depends on the AR payload, because the credits needed follow ARLEN and the error
-rule, but it never depends on ARVALID. The block budget leaves an input-to-output path
-only 20% of the clock period (417 ps at 480 MHz), so the payload passes through as little
-logic as possible:
+The block budget gives an input-to-output path only 20% of the clock period, which a
+payload-dependent ARREADY could not keep after placement. ARREADY is therefore taken
+from flops only:
 
-* The credit check is registered one cycle ahead. ``credit_fits_q`` holds one bit per
-  burst length, and bit ``k`` is set when ``k+1`` credits will be free. It is computed from
-  the next value of the used-credit count, so it is exact in every cycle.
-* ARREADY selects bit ``ARLEN[3:0]`` of it, or bit 0 for an error burst, and ANDs it with
-  the other conditions, which depend on no AXI input. The select takes ``ARLEN[3]``
-  first, so the low bits, which start the 4 KiB carry, drive one stage each.
-* The 4 KiB check is a carry rather than an add and compare. A legal burst of size ``s``
-  crosses when ``ARADDR[s+3:s] + ARLEN[3:0]`` carries out of 4 bits and
-  ``ARADDR[11:s+4]`` is all ones, because only the last 16 beats of a page can cross.
-  The carry is written from generate and propagate terms, so it is two gates deep.
-* The registers that take the error flag and ARLEN of an accepted burst read copies
-  gated by ARVALID. They load only with ARVALID high, so this changes nothing, and it
-  keeps their fanout off the input ports and the error term.
+* ``room_q`` holds the burst count, credit and error-burst conditions, and
+  ``clear_q`` and ``clear_issue_q`` the queue condition for the two cases of the next
+  slot (no issue, or an issue). All three are computed from the next state of the
+  unit in the cycle before, so they are exact and not a cycle late. The RMW queue
+  count of the next cycle comes from the write front end for this.
+* The credit test asks for room for 16 beats whatever the request, so neither ARLEN
+  nor the error rule reaches ARREADY. They still set the credits that the burst
+  reserves, on the path into ``credit_used_q`` and ``room_q``.
+* ARREADY is the AND of these flops with ``rst_ni``, ``tbase.active``,
+  ``tbase.started``, ``sched.ar_kind``, the flush and a select by ``sched.req_kind``
+  between the two queue flops. Every one of these is a flop output of the time base,
+  the schedule or the fault policy (the flush is the frame-edge flop ANDed with the
+  restart flag).
 
-AWREADY and WREADY depend on no AXI input. In the ASAP7 floorplan timing of
-``ldr_top`` (slow corner, ideal clocks) the path from ARLEN to ARREADY meets timing with
-only a few picoseconds of slack, so any logic added to it must be checked there.
+With RREADY high, a beat leaves the R buffer ``ReadLatency - 1`` slots after it is
+issued, and the last beat of the previous burst is issued at the latest in the slot of
+the next AR handshake. At most 31 credits are therefore in use when a burst is
+accepted, which leaves the 16 that the test asks for. The conservative test only
+holds back AR handshakes while RREADY is stalling, where the exact test would have
+accepted a short burst.
+
+AWREADY and WREADY depend on no AXI input either. ``lint-axi`` checks all three
+structurally: a Yosys script (``dv/axi/ldr_axi_paths.ys``) takes the combinational
+fan-in of the three ready outputs up to the flops and fails if it holds any AXI input
+port.
 
 Error bursts
 ~~~~~~~~~~~~
 
 A burst is an error burst when it is not INCR, has more than 16 beats, has a size wider
-than the bus or crosses a 4 KiB boundary. An error read needs one credit and issues one
+than the bus or crosses a 4 KiB boundary. An error read reserves one credit and issues one
 beat without a share read (the slot carries a filler). That beat reaches the R buffer at
 the constant latency as SLVERR with zero data. The R output repeats it for every beat of
 the burst as RREADY allows, with RLAST on the last. ARREADY stays low from the
@@ -204,26 +213,51 @@ Verification
 
 The bound checker ``ldr_axi_chk`` holds a latency monitor. It ages every accepted burst
 in active cycles and requires that, while the oldest unfinished burst has sent no beat,
-RVALID is low before the burst is 31 slots old and high from then on. With RREADY high
-this is exactly the constant latency. It also checks R and B stability until the
-handshake, credit accounting (reserved credits equal buffered beats plus beats in the
-ring plus beats still to issue), RLAST placement, the single-entry-per-word rule of the
-word table, that share reads are issued only in processor slots, that results come from
+RVALID is low before the burst is 31 slots old and high from then on (``a_latency``).
+This alone would still pass a first beat that older beats held back. The monitor
+therefore also keeps ``r_clean_q``, which is set whenever no burst is outstanding and
+cleared by a cycle with RVALID high and RREADY low. While it is set, the oldest burst
+must never wait for its first beat past 31 slots (``a_on_time``, and the same rule as
+an implication in ``a_constant_latency``). Together they say that every burst accepted
+while R has not stalled since the read path was last empty has its first RVALID exactly
+31 slots after its AR handshake. The checker is bound in every unit and top-level test.
+
+It also checks R and B stability until the handshake, credit accounting (reserved
+credits equal buffered beats plus beats in the ring plus beats still to issue), RLAST
+placement, the single-entry-per-word rule of the word table, that share reads are issued only in processor slots, that results come from
 the recorded slot, and quiet ports in reset and before start. At a flush the monitor and
 its shadow counts start again from empty. ``a_flush_quiet`` requires every handshake and
 request to be low in the flush cycle, and ``a_flush_clean`` requires, in the next active
 cycle, no credits in use, an empty R buffer, burst list, ring count and RMW queue, no
 open burst, the write pointers at zero, no write burst half received and BVALID low.
 
-The checker also keeps the plain form of the AR gate, with the credit need compared
-against the free credits and the 4 KiB rule as an add and compare. ``a_arready``
-requires ARREADY to equal it in every cycle, in reset too, for whatever payload is on
-the AR channel. ``a_burst_rule`` requires the package rule to equal the plain form for the
-AR and the AW payload.
+The checker also keeps the plain form of the AR gate, computed from the state of the
+same cycle with the conditions listed under the read path. ``a_arready`` requires
+ARREADY to equal it in every cycle, in reset too, so the registered lookahead is never
+a cycle late or early. ``a_burst_rule`` requires the package rule to equal a plain form
+with the 4 KiB check as an add and compare, for the AR and the AW payload.
+
+A further group of assertions states what the unbounded proof needs as invariants. They
+hold in simulation too and are checked there:
+
+* ``a_list``: the design's burst list, beat counter and error-burst flag equal the
+  monitor's, only the youngest burst can be an error burst, a legal burst has at most 16
+  beats, ages fall from the oldest burst to the youngest, the credits in use equal the
+  beats still owed by the outstanding bursts, and the ring holds as many read and error
+  beats as the shadow count.
+* ``a_lookahead``: the three lookahead flops equal their conditions on the present state,
+  and a burst is one slot old exactly while its first beat has not issued, in a slot that
+  issues.
+* ``a_pipe`` (only while ``r_clean_q`` is set): the R buffer holds at most one beat, only
+  the oldest burst can be older than 30 slots, and for every burst whose first result has
+  not arrived, the beats owed by the older bursts equal the buffered beat plus the ring
+  entries due before that result. The first beat of a burst that is 2 to 30 slots old
+  sits in the ring entry written in the slot after its handshake.
 
 The testbench (``dv/axi/ldr_axi_tb.sv``) models the schedule of a 512-cycle frame with
 marker, command-phase, scrub and random rebuild slots, 0 to 2 slack cycles per frame and,
-in some tests, random stall cycles. It answers every share read 29 active cycles later
+in some tests, random stall cycles. Between slots the slot kinds show the next slot, as
+the schedule flops do. It answers every share read 29 active cycles later
 from a word-level memory model with correct, corrected and uncorrectable status, drives
 filler results of every kind in the other slots, and updates the memory from the pushed
 shares. Each pushed share is compared with the share of the expected word taken from the
@@ -265,9 +299,9 @@ cover the data and the parity channels.
        is pushed, and that the RMW in flight is written
      - passes
    * - ``axi_credit``
-     - with RREADY low, 47 credits taken and a single beat taking the last one, an error
-       burst refused until a beat leaves, and a 16-beat burst refused while 8 credits are
-       free
+     - with RREADY low, 32 credits taken and a 16-beat burst filling the buffer, an error
+       burst refused while fewer than 16 credits are free, and a single beat refused while
+       15 are free
      - passes
    * - ``axi_rule``
      - every combination of ``ARADDR[11:0]``, ARLEN, ARSIZE and ARBURST (2^25) through the
@@ -277,34 +311,53 @@ cover the data and the parity channels.
      - random reads and writes of every size with random strobes on 48 words, error bursts,
        R, B and write-queue backpressure, stall cycles
      - passes
-   * - ``formal-axi``
-     - bounded proof, depth 35 from reset (abc bmc3), of ``a_latency``, ``a_credit``,
-       ``a_rlast``, ``a_slot``, ``a_result_match``, ``a_arready`` and ``a_burst_rule``
+   * - ``formal-axi`` (task ``rules``)
+     - bounded proof, depth 35 from reset (abc bmc3), of ``a_latency``, ``a_on_time``,
+       ``a_credit``, ``a_rlast``, ``a_slot``, ``a_result_match``, ``a_arready``,
+       ``a_burst_rule`` and ``a_flush_quiet``, with RREADY and the flush free
      - passes
-   * - ``prove`` task of the same file
-     - the same properties unbounded (abc pdr)
+   * - ``formal-axi-prove`` (task ``lemmas``)
+     - unbounded proof by one-step induction (smtbmc with bitwuzla) of ``a_list``,
+       ``a_lookahead``, ``a_credit``, ``a_rlast`` and ``a_arready``, with RREADY high and
+       the flush free
+     - passes
+   * - ``formal-axi-prove`` (task ``latency``)
+     - unbounded proof by one-step induction of ``a_on_time``, ``a_latency``, ``a_pipe``
+       and ``a_clean``, assuming the lemmas
      - not closed, see below
 
-The proof harness (``dv/axi/ldr_axi_fv.sv``) ties ``flush_i`` low, so the flush is
-covered in simulation only. It leaves free the AR requests, the slot kinds,
-the active cycles, ``tbase.started``, RREADY and the decode status. It answers every share
-read with a result exactly 29 active cycles later. The request kind of a slot equals the AR
-kind of the slot before it, as in the schedule. The RMW request queue, as seen by the read
-front end, is a cut point with free values, which covers any write traffic. The
-write-side properties are left to simulation, and RDATA is left out of the
-stability check, so the data arrays fall outside the cone of influence.
+The proof harness (``dv/axi/ldr_axi_fv.sv``) leaves free the AR requests, the slot
+kinds, the active cycles, ``tbase.started``, the flush and the decode status. It answers
+every share read with a result exactly 29 active cycles later. The request kind of a
+slot equals the AR kind of the slot before it, as in the schedule. RMW pushes into the
+RMW queue are a cut point with free values, which covers any write traffic as the read
+front end sees it. RDATA is left out of the stability check, so the data arrays fall
+outside the cone of influence. The write-side properties are left to simulation.
 
-The bound is 35 steps from reset. It checks the no-early-beat half of the latency
-property for every burst accepted within the bound, and the on-time half only for
-bursts accepted in the first three slots after reset. The run takes about one minute.
-Each further step costs several times the previous one, so we did not go deeper. The
-proof does fail, as it should, when RVALID is delayed by one slot or when RMW reads are
-given priority over an open burst. ARADDR[11:0], ARLEN, ARSIZE and ARBURST are free in
-every step, so ``a_arready`` covers every payload in every state reached within the
-bound, and it fails when a credit bit is computed one credit short. The unbounded ``prove`` task (abc pdr) ran for about
-six minutes without converging and was stopped. Constant latency over long runs
-therefore rests on the simulation measurement of every first beat and on the
-``a_latency`` assertion, which is active in every test.
+The ``rules`` task runs in CI. Its bound of 35 steps checks the early half of the
+latency property for every burst accepted within the bound and the on-time half for
+bursts accepted in the first three slots after reset, with RREADY free, so the R buffer
+may fill under backpressure. It does not span a turnover of the R buffer. A bounded run
+that did would need about 81 steps (the first result is written in step 31 and the
+49th, back in entry 0, in step 79), and on this harness a BMC run of the latency property
+alone reached only 34 steps in about ten minutes. The ``rules`` run took 17.5 minutes on
+a loaded 8-core machine.
+
+The unbounded proof is split in two tasks of ``formal-axi-prove``, which is not part of
+CI. Both set the harness parameter ``RreadyHigh``, which holds RREADY high, and define
+``LDR_AXI_RREADY_HIGH``, which adds ``a_clean`` (``r_clean_q`` never falls). Inactive
+cycles are pure stutter steps, so a longer induction gains nothing and the invariants are
+written to be inductive in one step. The ``lemmas`` task proves the burst list, credit
+and lookahead invariants, which took 10.6 minutes. The ``latency`` task assumes them
+and proves ``a_pipe`` and the latency properties. Once it closes, every burst accepted
+at any time, in any pattern of slot kinds, active cycles, start and flush, has its
+first RVALID exactly 31 slots after its AR handshake unless a flush removes it first.
+The ``latency`` task has not closed yet. Its induction step ran for more than 20
+minutes with bitwuzla without a result, as did the whole property set in one task with
+bitwuzla and with yices (more than 35 minutes) and abc pdr. Its base case passes. Until
+it closes, constant latency over long runs rests on the bound of the ``rules`` task, on
+the ``a_on_time`` and ``a_pipe`` assertions in every simulation, and on the measurement
+of every first beat in the top-level tests.
 
 Limitations
 -----------
@@ -316,7 +369,8 @@ Limitations
 * WLAST ends a write burst. A W channel whose WLAST disagrees with AWLEN is not
   detected.
 * A merged word with no strobe bit set is dropped, so it costs no slot and no write.
-* ARREADY depends combinationally on ``ARADDR[11:0]``, ``ARLEN``, ``ARSIZE`` and
-  ``ARBURST``. This path takes most of the 417 ps that the block budget leaves to it.
+* Every burst waits for room for 16 beats. Under RREADY backpressure a short burst is
+  therefore refused where an exact credit test would have accepted it. With RREADY
+  high this never happens.
 * Eight RMWs can be in flight, so a stream of partial writes reaches about eight words
   per 31 slots. Full-word writes are limited only by the write queue.

@@ -1,11 +1,14 @@
 // Proof harness of the AXI front end: free requests and slots, results a fixed delay after each read.
 module ldr_axi_fv
   import ldr_pkg::*;
-(
+#(
+    parameter bit RreadyHigh = 1'b0
+) (
     input logic clk_i,
 
     input logic active_i,
     input logic started_i,
+    input logic flush_i,
     input logic ar_proc_i,  // transmit slot ArToTx ahead is a processor slot
     input logic awid_i,
     input logic [4:0] awaddr_i,  // four words, to keep the proof small
@@ -77,7 +80,7 @@ module ldr_axi_fv
       .channel_id_i  (2'd2),
       .active_i      (active_i),
       .started_i     (started_i),
-      .flush_i       (1'b0),
+      .flush_i       (flush_i),
       .ar_kind_i     (ar_proc_i ? SlotProc : SlotScrub),
       .req_kind_i    (req_proc_q ? SlotProc : SlotScrub),
       .req_slot_i    ('0),
@@ -109,7 +112,7 @@ module ldr_axi_fv
       .rresp_o       (),
       .rlast_o       (),
       .rvalid_o      (),
-      .rready_i      (rready_i),
+      .rready_i      (rready_i || RreadyHigh),
       .rd_valid_o    (rd_valid),
       .rd_addr_o     (),
       .wr_valid_o    (),

@@ -612,6 +612,7 @@ module ldr_axi_tb;
 
   // Slack cycles end every frame, and stall cycles inside a frame stress the slot counting.
   task automatic drive_time();
+    int ahead_slot;
     if (slack_left != 0) begin
       slack_left--;
       active = 1'b0;
@@ -631,9 +632,12 @@ module ldr_axi_tb;
       started = 1'b0;
       model_flush();
     end
-    req_kind = kind_table[(slot_q+ReqToTx)%FrameSlots];
-    ar_kind  = kind_table[(slot_q+ArToTx)%FrameSlots];
-    req_slot = SlotW'((slot_q + ReqToTx) % FrameSlots);
+    // The schedule flops advance in active cycles only, so between slots they already
+    // show the kinds of the next slot.
+    ahead_slot = active ? slot_q : next_slot;
+    req_kind = kind_table[(ahead_slot+ReqToTx)%FrameSlots];
+    ar_kind = kind_table[(ahead_slot+ArToTx)%FrameSlots];
+    req_slot = SlotW'((ahead_slot + ReqToTx) % FrameSlots);
     wr_ready = ($urandom_range(99) < p_wr_ready);
   endtask
 

@@ -45,17 +45,27 @@ module ldr_axi_chk
     input logic wr_valid,
 
     // READ FRONT END STATE
-    input logic               issue_beat,
-    input logic               result_beat,
-    input logic [        1:0] ring_kind,     // beat kind of the result due now
-    input logic               result_match,
-    input logic               cur_valid,
-    input logic               cur_error,
-    input logic [  BeatW-1:0] cur_left,
-    input logic [CreditW-1:0] credit_used,
-    input logic [CreditW-1:0] rbuf_count,
-    input logic [BurstPtrW:0] burst_count,
-    input logic               error_busy,
+    input logic                       issue_beat,
+    input logic                       result_beat,
+    input logic       [          1:0] ring_kind,                  // beat kind of the result due now
+    input logic                       result_match,
+    input logic                       cur_valid,
+    input logic                       cur_error,
+    input logic       [    BeatW-1:0] cur_left,
+    input logic       [  CreditW-1:0] credit_used,
+    input logic       [  CreditW-1:0] rbuf_count,
+    input logic       [  BurstPtrW:0] burst_count,
+    input logic                       error_busy,
+    input logic                       room,
+    input logic                       clear,
+    input logic                       clear_issue,
+    input logic       [BurstPtrW-1:0] burst_rd,
+    input logic       [BurstPtrW-1:0] burst_wr,
+    input logic       [     LenW-1:0] beat,
+    input logic       [     LenW-1:0] burst_len   [ BurstSlots],
+    input logic                       burst_err   [ BurstSlots],
+    input beat_kind_e                 ring_kinds  [ResultDelay],
+    input logic       [    RingW-1:0] ring_ptr,
 
     // WRITE FRONT END STATE
     input logic       [WordSlots-1:0] word_valid,
@@ -69,6 +79,7 @@ module ldr_axi_chk
 );
 
   localparam int unsigned AgeW = 6;
+  localparam int unsigned WideW = CreditW + 3;  // sums of credits that cannot wrap
   localparam logic [AgeW-1:0] AgeMax = '1;
 
   logic ar_fire;
@@ -107,7 +118,7 @@ module ldr_axi_chk
 
   // With R never stalled, older beats have always left in time, so the first beat of the
   // oldest burst is never late, which makes its latency exactly ReadLatency.
-  assign on_time = !active || flush || !r_clean_q || !mon_first || !mon_late;
+  assign on_time = !active || flush || !mon_first || !mon_late;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -275,6 +286,157 @@ module ldr_axi_chk
   assign aw_ref_error = ref_burst_error(awaddr[PageW-1:0], awlen, awsize, awburst);
   assign rule_ok = (ar_rule == ref_error) && (aw_rule == aw_ref_error);
 
+  // INDUCTION INVARIANTS
+  // The monitor and the design must agree on every outstanding burst, and the lookahead
+  // flops on the state they anticipate. The unbounded latency proof rests on them.
+  logic mon_err_q[BurstSlots];
+  logic [CreditW-1:0] ring_reads;
+  logic [WideW-1:0] owed_credits;  // credits still held by the outstanding bursts
+  logic list_ok;
+  logic lookahead_ok;
+  logic [BurstPtrW-1:0] youngest;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < BurstSlots; i++) begin
+      if (active && ar_fire && (mon_wr_q == BurstPtrW'(i))) begin
+        mon_err_q[i] <= ref_error;
+      end
+    end
+  end
+
+  always_comb begin
+    ring_reads = '0;
+    for (int i = 0; i < ResultDelay; i++) begin
+      if ((ring_kinds[i] == BeatRead) || (ring_kinds[i] == BeatError)) begin
+        ring_reads = ring_reads + 1'b1;
+      end
+    end
+  end
+
+  assign youngest = mon_wr_q - 1'b1;
+
+  // The first beat of a burst issues in the slot after its handshake, the only one in
+  // which the burst is one slot old.
+  logic open_ok;
+  assign open_ok = !mon_head || (cur_valid ? ((mon_age_q[youngest] == AgeW'(1)) ==
+      (mon_err_q[youngest] || (LenW'(cur_left) == mon_len_q[youngest]))) :
+      (mon_age_q[youngest] != AgeW'(1))) &&
+      ((mon_age_q[youngest] != AgeW'(1)) || (req_kind == SlotProc));
+
+  logic [WideW-1:0] owed_of[BurstSlots];
+
+  always_comb begin
+    owed_credits = '0;
+    for (int i = 0; i < BurstSlots; i++) begin
+      if (mon_err_q[i]) begin
+        owed_of[i] = WideW'(1);
+      end else if (BurstPtrW'(i) == mon_rd_q) begin
+        owed_of[i] = WideW'(mon_len_q[i][BeatW-1:0]) + 1'b1 - WideW'(mon_beat_q);
+      end else begin
+        owed_of[i] = WideW'(mon_len_q[i][BeatW-1:0]) + 1'b1;
+      end
+      if ((BurstPtrW + 1)'(BurstPtrW'(BurstPtrW'(i) - mon_rd_q)) < mon_count_q) begin
+        owed_credits = owed_credits + owed_of[i];
+      end
+    end
+  end
+
+  always_comb begin
+    list_ok = (mon_count_q <= (BurstPtrW + 1)'(BurstSlots)) && (owed_credits == WideW'(credit_used)) &&
+        (WideW'(credit_used) == WideW'(rbuf_count) + WideW'(ring_beats_q) + WideW'(pending_beats)) &&
+        (BurstPtrW'(mon_count_q) == BurstPtrW'(mon_wr_q - mon_rd_q)) &&
+        (ring_ptr < RingW'(ResultDelay)) &&
+        (burst_rd == mon_rd_q) && (burst_wr == mon_wr_q) && (beat == mon_beat_q) &&
+        (ring_reads == ring_beats_q) && (mon_head || (beat == '0)) &&
+        (!mon_head || (beat <= mon_len_q[mon_rd_q])) &&
+        (error_busy == (mon_head && mon_err_q[youngest])) &&
+        (!cur_valid || (mon_head && (cur_error == mon_err_q[youngest]) &&
+        (cur_error ? (cur_left == '0) : (LenW'(cur_left) <= mon_len_q[youngest]))));
+    for (int i = 0; i < BurstSlots; i++) begin
+      logic [BurstPtrW:0] offset;
+      offset = (BurstPtrW + 1)'(BurstPtrW'(BurstPtrW'(i) - mon_rd_q));
+      if (offset < mon_count_q) begin
+        if ((burst_len[i] != mon_len_q[i]) || (burst_err[i] != mon_err_q[i]) ||
+            (mon_age_q[i] == '0) || (!mon_err_q[i] && (mon_len_q[i] >= LenW'(MaxBurstBeats)))) begin
+          list_ok = 1'b0;
+        end
+        // only the youngest burst can be an error burst
+        if (mon_err_q[i] && (BurstPtrW'(i) != youngest)) begin
+          list_ok = 1'b0;
+        end
+        // older bursts are older, until the ages saturate
+        if ((offset != '0) && (mon_age_q[BurstPtrW'(i)-1'b1] <= mon_age_q[i]) &&
+            (mon_age_q[i] != AgeMax)) begin
+          list_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // With R clean, the beats owed by the bursts older than a burst whose first result has not
+  // arrived are exactly the buffered beats and the ring entries due before that result.
+  // The first beat of a burst sits at the ring entry written in the slot after its handshake.
+  logic pipe_ok;
+  logic ring_due[ResultDelay];  // entry read j slots from now holds a read or error beat
+  logic [WideW-1:0] due_before[ResultDelay+1];  // such entries read in the next n slots
+
+  always_comb begin
+    logic [RingW:0] index;
+    for (int j = 0; j < ResultDelay; j++) begin
+      index = (RingW + 1)'(ring_ptr) + (RingW + 1)'(j);
+      if (index >= (RingW + 1)'(ResultDelay)) begin
+        index = index - (RingW + 1)'(ResultDelay);
+      end
+      ring_due[j] = (ring_kinds[RingW'(index)] == BeatRead) ||
+          (ring_kinds[RingW'(index)] == BeatError);
+    end
+    due_before[0] = '0;
+    for (int n = 0; n < ResultDelay; n++) begin
+      due_before[n+1] = due_before[n] + WideW'(ring_due[n]);
+    end
+  end
+
+  always_comb begin
+    logic [WideW-1:0] older;
+    logic [BurstPtrW-1:0] slot;
+    logic [AgeW-1:0] age;
+    logic [RingW-1:0] wait_slots;  // slots until the first result of the burst is due
+    pipe_ok = (rbuf_count <= CreditW'(1));
+    older   = '0;
+    for (int k = 0; k < BurstSlots; k++) begin
+      slot = mon_rd_q + BurstPtrW'(k);
+      age = mon_age_q[slot];
+      wait_slots = RingW'(AgeW'(ReadLatency - 1) - age);
+      if ((BurstPtrW + 1)'(k) < mon_count_q) begin
+        if ((k != 0) && (age > AgeW'(ReadLatency - 1))) begin
+          pipe_ok = 1'b0;
+        end
+        if ((k == 0) && (mon_beat_q == '0) && (age > AgeW'(ReadLatency))) begin
+          pipe_ok = 1'b0;
+        end
+        if ((k == 0) && (mon_beat_q == '0) && (age == AgeW'(ReadLatency)) &&
+            (rbuf_count != CreditW'(1))) begin
+          pipe_ok = 1'b0;
+        end
+        if ((age >= AgeW'(1)) && (age <= AgeW'(ReadLatency - 1))) begin
+          if (older != WideW'(rbuf_count) + due_before[wait_slots]) begin
+            pipe_ok = 1'b0;
+          end
+        end
+        if ((age >= AgeW'(2)) && (age <= AgeW'(ReadLatency - 1)) && !ring_due[wait_slots]) begin
+          pipe_ok = 1'b0;
+        end
+        older = older + owed_of[slot];
+      end
+    end
+  end
+
+  assign lookahead_ok = open_ok && (room == ((burst_count < (BurstPtrW + 1)'(BurstSlots)) &&
+      (credit_used <= CreditW'(RbufBeats - MaxBurstBeats)) && !error_busy)) &&
+      (clear == (!cur_valid && (rmw_count == '0))) &&
+      (clear_issue == ((!cur_valid || (cur_left == '0)) &&
+      ((rmw_count == '0) || ((rmw_count == (WordIndexW + 1)'(1)) && !cur_valid))));
+
   // PORT RULES
   // Ring kinds 1 and 3 are share reads and RMW reads, which expect a result of their own slot.
   logic result_due;
@@ -308,8 +470,11 @@ module ldr_axi_chk
   a_latency :
   assert property (@(posedge clk_i) !rst_ni || latency_ok);
   a_on_time :
-  assert property (@(posedge clk_i) !rst_ni || (latency_ok && on_time));
-  a_credit :
+  assert property (@(posedge clk_i) !rst_ni || !r_clean_q || (latency_ok && on_time));
+`ifdef LDR_AXI_RREADY_HIGH
+  a_clean :
+  assert property (@(posedge clk_i) !rst_ni || r_clean_q);
+`endif  a_credit :
   assert property (@(posedge clk_i) !rst_ni || credit_ok);
   a_rlast :
   assert property (@(posedge clk_i) !rst_ni || rlast_ok);
@@ -332,6 +497,12 @@ module ldr_axi_chk
       (!arready && !awready && !wready && !rvalid && !bvalid && !rd_valid && !wr_valid));
   a_arready :
   assert property (@(posedge clk_i) arready == arready_ref);
+  a_list :
+  assert property (@(posedge clk_i) !rst_ni || list_ok);
+  a_lookahead :
+  assert property (@(posedge clk_i) !rst_ni || lookahead_ok);
+  a_pipe :
+  assert property (@(posedge clk_i) !rst_ni || !r_clean_q || pipe_ok);
   a_burst_rule :
   assert property (@(posedge clk_i) rule_ok);
   a_reset_quiet :
@@ -339,6 +510,7 @@ module ldr_axi_chk
       (!arready && !awready && !wready && !rvalid && !bvalid && !rd_valid && !wr_valid));
 
 `ifndef FORMAL
+
   // SEQUENCE FORMS FOR SIMULATION
   property p_first_beat;
     @(posedge clk_i) disable iff (!rst_ni || flush) (active && mon_first) |-> (rvalid == mon_due);
@@ -436,6 +608,16 @@ bind ldr_axi ldr_axi_chk #(
     .rbuf_count  (u_rd.rbuf_count_q),
     .burst_count (u_rd.burst_count_q),
     .error_busy  (u_rd.error_busy_q),
+    .room        (u_rd.room_q),
+    .clear       (u_rd.clear_q),
+    .clear_issue (u_rd.clear_issue_q),
+    .burst_rd    (u_rd.burst_rd_q),
+    .burst_wr    (u_rd.burst_wr_q),
+    .beat        (u_rd.beat_q),
+    .burst_len   (u_rd.burst_len_q),
+    .burst_err   (u_rd.burst_error_q),
+    .ring_kinds  (u_rd.ring_kind_q),
+    .ring_ptr    (u_rd.ring_ptr_q),
     .word_valid  (u_wr.word_valid_q),
     .word_addr   (u_wr.word_addr_q),
     .rmw_count   (u_wr.rmw_count_q),
