@@ -352,9 +352,10 @@ and lookahead invariants, which took 10.6 minutes. The ``latency`` task assumes 
 and proves ``a_pipe`` and the latency properties. Once it closes, every burst accepted
 at any time, in any pattern of slot kinds, active cycles, start and flush, has its
 first RVALID exactly 31 slots after its AR handshake unless a flush removes it first.
-The ``latency`` task has not closed yet. Its induction step ran for more than 20
-minutes with bitwuzla without a result, as did the whole property set in one task with
-bitwuzla and with yices (more than 35 minutes) and abc pdr. Its base case passes. Until
+The ``latency`` task has not closed yet. Its induction step ran for 38 minutes with
+bitwuzla without a result and was stopped, and abc pdr on the same task reached frame 15
+in 30 minutes. The whole property set in one task ran for 52 minutes with bitwuzla and
+with yices without a result. The base case passes. Until
 it closes, constant latency over long runs rests on the bound of the ``rules`` task, on
 the ``a_on_time`` and ``a_pipe`` assertions in every simulation, and on the measurement
 of every first beat in the top-level tests.
