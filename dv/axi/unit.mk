@@ -11,7 +11,7 @@ TESTS += test-axi
 FORMAL += formal-axi
 LINT += lint-axi
 
-.PHONY: test-axi formal-axi lint-axi
+.PHONY: test-axi formal-axi formal-axi-prove lint-axi
 
 $(AXI_BUILD)/sim/Vldr_axi_tb: rtl/ldr_pkg.sv $(wildcard rtl/ldr_axi*.sv) rtl/chk/ldr_axi_chk.sv $(AXI_TB) rtl/ldr_enc.sv
 	@mkdir -p $(AXI_BUILD)/sim
@@ -30,7 +30,15 @@ test-axi: $(AXI_BUILD)/sim/Vldr_axi_tb
 lint-axi:
 	$(VLINT) --top-module ldr_axi_wrap $(AXI_RTL) dv/axi/ldr_axi_wrap.sv
 	$(SLANG) -q --top ldr_axi_wrap $(AXI_RTL) dv/axi/ldr_axi_wrap.sv
+	@mkdir -p $(AXI_BUILD)
+	$(YOSYS) -q -l $(AXI_BUILD)/paths.log -p 'read_slang --top ldr_axi_wrap $(AXI_IFS) -f rtl/ldr_codec.f -f rtl/ldr_axi.f dv/axi/ldr_axi_wrap.sv; script dv/axi/ldr_axi_paths.ys'
 
 formal-axi:
 	@mkdir -p $(AXI_BUILD)
+	$(SBY) -f -d $(AXI_BUILD)/rules dv/axi/ldr_axi_latency.sby rules
+
+# The unbounded latency proof runs far longer than CI allows, so it is kept out of FORMAL.
+formal-axi-prove:
+	@mkdir -p $(AXI_BUILD)
+	$(SBY) -f -d $(AXI_BUILD)/lemmas dv/axi/ldr_axi_latency.sby lemmas
 	$(SBY) -f -d $(AXI_BUILD)/latency dv/axi/ldr_axi_latency.sby latency
