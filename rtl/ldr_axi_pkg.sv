@@ -26,6 +26,14 @@ package ldr_axi_pkg;
   localparam int unsigned WriteBursts = 4;  // AW accepted and B not yet sent
   localparam int unsigned WriteTagW = $clog2(WriteBursts);
 
+  // kind of the beat issued in a slot, kept in the result ring
+  typedef enum logic [1:0] {
+    BeatNone  = 2'd0,
+    BeatRead  = 2'd1,
+    BeatError = 2'd2,
+    BeatRmw   = 2'd3
+  } beat_kind_e;
+
   typedef logic [WordAddrW-1:0] word_addr_t;
   typedef logic [MaxBurstBeats-1:0] len_mask_t;  // one bit per legal burst length
 
@@ -57,11 +65,11 @@ package ldr_axi_pkg;
   endfunction
 
   // Not INCR, longer than 16 beats, wider than the bus or past a 4 KiB boundary.
-  // ARREADY depends on this rule, so it is written for depth. A legal burst crosses when its
-  // beat index in the page plus ARLEN carries out, and only the top 16 beats of a page can
-  // carry, so each size needs a 4-bit carry and an AND of the page bits above it. The
-  // length and size limits test the upper bits, which is exact while MaxBurstBeats and
-  // MaxSize + 1 are powers of two.
+  // The rule lies between the AR input ports and the credit lookahead flop, so it is written
+  // for depth. A legal burst crosses when its beat index in the page plus ARLEN carries out,
+  // and only the top 16 beats of a page can carry, so each size needs a 4-bit carry and an
+  // AND of the page bits above it. The length and size limits test the upper bits, which is
+  // exact while MaxBurstBeats and MaxSize + 1 are powers of two.
   function automatic logic burst_error(input logic [PageW-1:0] offset, input logic [LenW-1:0] len,
                                        input logic [SizeW-1:0] size,
                                        input logic [BurstW-1:0] burst);

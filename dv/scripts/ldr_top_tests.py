@@ -35,6 +35,24 @@ TESTS = [
 
 SIM_ARGS = ["+verilator+rand+reset+2"]
 
+# Wall-clock seconds of each test at frame 512 in a coverage run, to start the longest
+# first when the build folder has no times of its own. The frame-4096 tests are not
+# listed and take a tenth of their limit, which puts them first.
+SECONDS = {"top_uncorr_rebuild": 86, "top_rejoin_cycle": 51, "top_reint_scrub": 46,
+           "top_regs_reset": 45, "top_scrub_cover": 36, "top_regs_commit": 27,
+           "top_scrub_repair": 22, "top_uncorr_scrub": 19, "top_rejoin_excluded": 18,
+           "top_erasure_second": 17, "top_self_distrust": 16, "top_stream_all": 16,
+           "top_skew_early_late": 14, "top_restart_read": 14, "top_scx_crc": 14,
+           "top_ctrl_crc": 14, "top_skew_two_faced": 13, "top_restart_write": 13,
+           "top_regs_lockstep": 13, "top_scx_two_faced": 12, "top_core_reset_short": 12,
+           "top_irq_excluded": 11, "top_burst_split_stream": 10, "top_regs_slverr": 9,
+           "top_sync_clean": 8, "top_rw_random": 7, "top_burst_split": 7, "top_rx_reset": 6,
+           "top_core_reset": 6, "top_sync_two_faced": 6, "top_throughput": 6,
+           "top_partial_excluded": 6, "top_fresh_partial_faulty": 6, "top_fault_crc": 5,
+           "top_fault_two_faced_share": 5, "top_sync_silent": 5, "top_start_dead": 5,
+           "top_illegal_bursts": 4, "top_rw_basic": 3, "top_order": 3, "top_fault_share": 3,
+           "top_fault_skew_share": 3, "top_fresh_byte_write": 2}
+
 
 def load_lists(folder):
     """Further tests from dv/top/tests_*.lst, one 'name frame seed limit' line each."""
@@ -49,6 +67,16 @@ def load_lists(folder):
                     raise SystemExit(f"{path}: cannot parse '{line.strip()}'")
                 tests.append((fields[0], int(fields[1]), int(fields[2]), int(fields[3])))
     return tests
+
+
+def load_seconds(path):
+    seconds = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                name, _, value = line.partition("\t")
+                seconds[name] = float(value)
+    return seconds
 
 
 def load_known(path):
@@ -69,7 +97,9 @@ def run_one(build, name, frame, seed, limit):
     binary = os.path.join(build, f"frame{frame}", "ldr_tb_top")
     test = "top_throughput" if name == "top_throughput_full" else name
     log_path = os.path.join(build, "logs", f"{name}.log")
-    args = [binary, f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}"] + SIM_ARGS
+    coverage = os.path.join(build, "logs", f"{name}.dat")
+    args = [binary, f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}",
+            f"+verilator+coverage+file+{coverage}"] + SIM_ARGS
     start = time.time()
     try:
         result = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=limit,
@@ -113,6 +143,10 @@ def main():
             print(f"known-failure list names no test {name}")
             return 1
 
+    # longest first, by the last run's times where there are any
+    history = load_seconds(os.path.join(options.build, "logs", "seconds.tsv"))
+    selected.sort(key=lambda t: -history.get(t[0], SECONDS.get(t[0], t[3] / 10)))
+
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = [pool.submit(run_one, options.build, *t) for t in selected]
@@ -120,6 +154,8 @@ def main():
             results.append(future.result())
     order = [t[0] for t in TESTS]
     results.sort(key=lambda r: order.index(r[0]))
+    with open(os.path.join(options.build, "logs", "seconds.tsv"), "w", encoding="utf-8") as handle:
+        handle.writelines(f"{r[0]}\t{r[5]:.0f}\n" for r in results)
 
     passed = failed = known_failed = 0
     for name, _, ok, reason, _, seconds in results:

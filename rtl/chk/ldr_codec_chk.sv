@@ -97,6 +97,7 @@ module ldr_codec_chk
   logic [2:0] live_count;
   logic [NumCodewords-1:0] decodable;
   logic [NumCodewords-1:0] codeword_ok;
+  logic [NumCodewords-1:0] syndrome_ok;
   logic [DataW-1:0] expect_data;
   logic data_ok;
 
@@ -120,6 +121,22 @@ module ldr_codec_chk
     for (genvar k = 0; k < NumChannels; k++) begin : g_received
       assign received[k] = share_d2[k][j*SymW+:SymW];
     end
+
+    // Horner evaluation at alpha and alpha^2 with erased symbols as zero. It shifts by x
+    // instead of using the locator constants, so it is independent of the decoder.
+    sym_t synd1;
+    sym_t synd2;
+
+    always_comb begin
+      synd1 = '0;
+      synd2 = '0;
+      for (int k = 0; k < NumChannels; k++) begin
+        synd1 = gf_xtime(synd1) ^ (erase_d2[k] ? '0 : received[k]);
+        synd2 = gf_xtime(gf_xtime(synd2)) ^ (erase_d2[k] ? '0 : received[k]);
+      end
+    end
+
+    assign syndrome_ok[j] = res_syndrome[j] == {synd2, synd1};
 
     for (genvar p = 0; p < NumPairs; p++) begin : g_pair
       localparam int unsigned A = pair_member(p, 0);
@@ -193,7 +210,8 @@ module ldr_codec_chk
   // PROOF FORMS
   // The proof flow takes one expression per property, so each implication is folded
   // by hand and the previous cycle is kept in registers. Their initial values only
-  // cover the first step of a proof, before the harness reset.
+  // cover the first step of a proof, before the harness reset. The decode rules have
+  // no proof form, because the harness states them from the injected error.
   logic                                     active_q = 1'b1;
   logic                                     reset_q = 1'b0;
   logic                                     res_valid_q;
@@ -203,10 +221,8 @@ module ldr_codec_chk
   logic       [NumCodewords-1:0][ChanW-1:0] res_bad_chan_q;
 
   logic                                     checking;
-  logic                                     random_ok;
-  logic                                     erasure_flag_ok;
-  logic                                     decode_ok;
   logic                                     zero_ok;
+  logic                                     syndrome_all_ok;
   logic                                     pass_ok;
   logic                                     hold_ok;
 
@@ -221,25 +237,18 @@ module ldr_codec_chk
   end
 
   assign checking = rst_ni && filled == FillW'(Latency);
-  assign random_ok = !(checking && erase_d2 == '0) || (codeword_ok == '1 && data_ok);
-  assign erasure_flag_ok = !(checking && live_count == 3'd3 && decodable != '1) ||
-      (any_uncorr && res_data == '0);
-  assign decode_ok = !checking || (codeword_ok == '1 && data_ok);
   assign zero_ok = !(rst_ni && any_uncorr) || res_data == '0;
+  assign syndrome_all_ok = !checking || syndrome_ok == '1;
   assign pass_ok = !checking || (res_valid == valid_d2 && res_kind == kind_d2 &&
       res_tx_slot == tx_slot_d2 && res_erase == erase_d2);
   assign hold_ok = !(rst_ni && !reset_q && !active_q) || (res_valid == res_valid_q &&
       res_data == res_data_q && res_status == res_status_q &&
       res_syndrome == res_syndrome_q && res_bad_chan == res_bad_chan_q);
 
-  f_random :
-  assert property (@(posedge clk_i) random_ok);
-  f_erasure_flag :
-  assert property (@(posedge clk_i) erasure_flag_ok);
-  f_decode :
-  assert property (@(posedge clk_i) decode_ok);
   f_zero :
   assert property (@(posedge clk_i) zero_ok);
+  f_syndrome :
+  assert property (@(posedge clk_i) syndrome_all_ok);
   f_pass :
   assert property (@(posedge clk_i) pass_ok);
   f_hold :
@@ -262,6 +271,11 @@ module ldr_codec_chk
     filled == FillW'(Latency) && live_count == 3'd3 && decodable != '1
     |-> any_uncorr && res_data == '0);
 
+  a_erasure_rebuild :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    filled == FillW'(Latency) && live_count == 3'd3 && decodable == '1
+    |-> res_status == {NumCodewords{CwErased}} && res_data == expect_data);
+
   // EVERY MODE
   a_decode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -279,6 +293,9 @@ module ldr_codec_chk
         share_d2,
         erase_d2
     );
+  a_syndrome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    filled == FillW'(Latency) |-> syndrome_ok == '1);
   a_zero_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni) any_uncorr |-> res_data == '0);
 
