@@ -81,7 +81,7 @@ module ldr_fault
     chan_mask_t                              cmd_live;
     logic                                    join_ok;
     chan_mask_t                              join_mask;
-    logic                                    joining;       // some channel adopts at this edge
+    cmd_wait_t                               join_wait;     // peers' command watchdog
     chan_mask_t                              mask_differs;
   } digest_t;
 
@@ -101,6 +101,13 @@ module ldr_fault
 
   function automatic logic [7:0] inc_sat(input logic [7:0] value);
     return (value == '1) ? value : value + 1'b1;
+  endfunction
+
+  function automatic cmd_word_t plain_word(input cmd_word_t word);
+    cmd_word_t plain;
+    plain = word;
+    plain.reserved = '0;
+    return plain;
   endfunction
 
   // TIME BASE
@@ -128,17 +135,20 @@ module ldr_fault
   // Cleared at every edge, so a frame without a delivery decides on default records.
   health_t   [NumChannels-1:0] rec_health_q;
   cmd_word_t [NumChannels-1:0] rec_cmd_q;
+  cmd_wait_t [NumChannels-1:0] rec_wait_q;
   logic                        rec_seen_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !locked || edge_load) begin
       rec_health_q <= '0;
       rec_cmd_q <= '0;
+      rec_wait_q <= '0;
       rec_seen_q <= 1'b0;
     end else if (tbase.active && agree.valid) begin
       for (int c = 0; c < NumChannels; c++) begin
         rec_health_q[c] <= agree.rec[c].health;
-        rec_cmd_q[c] <= agree.rec[c].command;
+        rec_cmd_q[c] <= plain_word(agree.rec[c].command);
+        rec_wait_q[c] <= cmd_wait_t'(agree.rec[c].command.reserved);
       end
       rec_seen_q <= 1'b1;
     end
@@ -168,33 +178,22 @@ module ldr_fault
                           rec_health_q[1].started, rec_health_q[0].started};
     dig_d.locked_count = count_ones(dig_d.locked);
 
-    // Late join of channel j: the lowest channel of two others that are started, adopted,
-    // agree on the mask and run no pass. Every channel works this out for all four, so
-    // each one knows when any channel adopts.
-    for (int j = 0; j < NumChannels; j++) begin
-      logic       join_ok;
-      chan_mask_t join_mask;
-      join_ok   = 1'b0;
-      join_mask = '0;
-      for (int c = NumChannels - 1; c >= 0; c--) begin
-        for (int d = 0; d < NumChannels; d++) begin
-          if (c != d && c != j && d != j &&
-              rec_health_q[c].started && rec_health_q[c].adopted &&
-              !rec_health_q[c].rebuild_active &&
-              rec_health_q[d].started && rec_health_q[d].adopted &&
-              !rec_health_q[d].rebuild_active &&
-              rec_health_q[c].exclude == rec_health_q[d].exclude) begin
-            join_ok   = 1'b1;
-            join_mask = rec_health_q[c].exclude;
-          end
+    // Late join: mask and watchdog of the lowest of two other channels that are started and
+    // adopted, run no pass and show the same mask and watchdog. One of any such two is
+    // fault-free, so a faulty channel cannot choose what the joiner takes.
+    for (int c = NumChannels - 1; c >= 0; c--) begin
+      for (int d = 0; d < NumChannels; d++) begin
+        if (c != d && ChanW'(c) != channel_id_i && ChanW'(d) != channel_id_i &&
+            rec_health_q[c].started && rec_health_q[c].adopted &&
+            !rec_health_q[c].rebuild_active &&
+            rec_health_q[d].started && rec_health_q[d].adopted &&
+            !rec_health_q[d].rebuild_active &&
+            rec_health_q[c].exclude == rec_health_q[d].exclude &&
+            rec_wait_q[c] == rec_wait_q[d]) begin
+          dig_d.join_ok   = 1'b1;
+          dig_d.join_mask = rec_health_q[c].exclude;
+          dig_d.join_wait = rec_wait_q[c];
         end
-      end
-      if (ChanW'(j) == channel_id_i) begin
-        dig_d.join_ok   = join_ok;
-        dig_d.join_mask = join_mask;
-      end
-      if (join_ok && rec_health_q[j].locked && !rec_health_q[j].adopted) begin
-        dig_d.joining = 1'b1;
       end
     end
   end
@@ -276,11 +275,15 @@ module ldr_fault
         found_word = rec_cmd_q[c];
       end
     end
-    // A joiner cannot know how long its peers have counted, so every channel starts the
-    // count again at the edge where any channel adopts.
-    wait_count = (found_word == pol_q.wait_word && !dig_q.joining) ? inc_sat(pol_q.wait_count) :
-        8'd1;
-    pol_d.wait_word = found ? found_word : '0;
+    // A joiner goes on from its peers' count when their counted word has the tag of this
+    // frame's majority word. An adopted channel never takes a count from a record.
+    if (adopt_now) begin
+      wait_count = (dig_q.join_wait.count != '0 && dig_q.join_wait.seq == found_word.seq) ?
+          inc_sat(dig_q.join_wait.count) : 8'd1;
+    end else begin
+      wait_count = (found_word == pol_q.wait_word) ? inc_sat(pol_q.wait_count) : 8'd1;
+    end
+    pol_d.wait_word  = found ? found_word : '0;
     pol_d.wait_count = found ? wait_count : '0;
 
     if (acting && found && (found_all || wait_count >= regcfg.cmd_watchdog)) begin
@@ -467,7 +470,7 @@ module ldr_fault
         cmd_seq_q <= '0;
         cmd_failed_q <= 1'b0;
       end else if (regcfg.cmd_write) begin
-        cmd_q <= regcfg.cmd_word;
+        cmd_q <= plain_word(regcfg.cmd_word);
         cmd_busy_q <= 1'b1;
         cmd_age_q <= '0;
       end else if (edge_load && (cmd_executed || cmd_expired)) begin
@@ -584,7 +587,10 @@ module ldr_fault
     own.health.wb_lost = wb_sent_q[WbLostNibbleW*tbase.frame[NibbleIndexW-1:0]+:WbLostNibbleW];
   end
 
-  assign own.command = cmd_busy_q ? cmd_q : '0;
+  always_comb begin
+    own.command = cmd_busy_q ? cmd_q : '0;
+    own.command.reserved = cmd_wait_t'{seq: pol_q.wait_word.seq, count: pol_q.wait_count};
+  end
 
   // AGREED STATUS AND EVENTS
   assign fstat.exclude = pol_q.exclude;

@@ -146,12 +146,18 @@ package ldr_pkg;
   } cmd_op_e;
 
   typedef struct packed {
-    logic [15:0] reserved;  // zero
+    logic [15:0] reserved;  // zero, cmd_wait_t in a record
     logic [7:0]  seq;  // software tag, echoed in the command status
     logic [1:0]  spare;  // zero
     logic [1:0]  target;
     cmd_op_e     op;
   } cmd_word_t;
+
+  // Command watchdog state, sent in the reserved bits of the record's command word
+  typedef struct packed {
+    logic [7:0] seq;  // tag of the counted word
+    logic [7:0] count;  // frames counted up to the last edge, 0 when none
+  } cmd_wait_t;
 
   typedef enum logic [1:0] {
     ReqProc    = 2'd0,

@@ -219,7 +219,8 @@ module tb_fault;
     // agreed records of the frame
     bit seen;
     health_t rec_health[NumChannels];
-    cmd_word_t rec_cmd[NumChannels];
+    cmd_word_t rec_cmd[NumChannels];  // reserved bits cleared
+    cmd_wait_t rec_wait[NumChannels];
   } model_t;
 
   typedef struct {
@@ -266,7 +267,7 @@ module tb_fault;
   // coverage of the scenarios
   int cov_start4, cov_start3, cov_wd_clear, cov_join, cov_unanimous, cov_majority, cov_expired;
   int cov_ignored, cov_accused, cov_restart, cov_incl_ok, cov_incl_fail, cov_reports, cov_drop;
-  int cov_count_restart, cov_pass_lost, cov_wb_nibbles;
+  int cov_count_taken, cov_pass_lost, cov_wb_nibbles;
 
   task automatic fail(string what);
     $fatal(1, "FAIL tb_fault_%0d cycle %0d frame %0d slot %0d: %s", FrameCycles, cycle, t_frame,
@@ -293,8 +294,8 @@ module tb_fault;
     bit any_started;
     bit join_ok;
     bit [3:0] join_mask;
+    cmd_wait_t join_wait;
     bit joining;
-    bit any_joining;
     bit start;
     bit acting;
     bit [3:0] mask;
@@ -312,39 +313,22 @@ module tb_fault;
     // adoption and power-up start
     join_ok   = 0;
     join_mask = '0;
+    join_wait = '0;
     for (int c = NumChannels - 1; c >= 0; c--) begin
       for (int d = NumChannels - 1; d >= 0; d--) begin
         health_t hc, hd;
         hc = s.rec_health[c];
         hd = s.rec_health[d];
         if (c != d && c != i && d != i && hc.started && hc.adopted && hd.started && hd.adopted
-            && !hc.rebuild_active && !hd.rebuild_active && hc.exclude == hd.exclude) begin
+            && !hc.rebuild_active && !hd.rebuild_active && hc.exclude == hd.exclude
+            && s.rec_wait[c] == s.rec_wait[d]) begin
           join_ok   = 1;
           join_mask = hc.exclude;
+          join_wait = s.rec_wait[c];
         end
       end
     end
     joining = !s.adopted && locked[i] && join_ok;
-
-    // any channel that adopts at this edge, as every channel sees it in the records
-    any_joining = 0;
-    for (int j = 0; j < NumChannels; j++) begin
-      bit ok;
-      ok = 0;
-      for (int c = 0; c < NumChannels; c++) begin
-        for (int d = 0; d < NumChannels; d++) begin
-          health_t hc, hd;
-          hc = s.rec_health[c];
-          hd = s.rec_health[d];
-          if (c != d && c != j && d != j && hc.started && hc.adopted && hd.started && hd.adopted
-              && !hc.rebuild_active && !hd.rebuild_active && hc.exclude == hd.exclude) begin
-            ok = 1;
-          end
-        end
-      end
-      if (ok && s.rec_health[j].locked && !s.rec_health[j].adopted) any_joining = 1;
-    end
-    if (any_joining) cov_count_restart++;
     start = !s.adopted && !any_started && locked[i] &&
         (count4(locked) == 4 || (count4(locked) == 3 && s.start_count >= int'(start_watchdog)));
     n.start_count = count4(locked) >= 3 ? (s.start_count == 255 ? 255 : s.start_count + 1) : 0;
@@ -384,9 +368,14 @@ module tb_fault;
       w = s.rec_cmd[best];
       votes = 0;
       for (int d = 0; d < NumChannels; d++) if (members[d] && s.rec_cmd[d] == w) votes++;
-      waited = (w == s.wait_word && !any_joining) ? (s.wait_count == 255 ? 255 : s.wait_count + 1)
-          : 1;
-      n.wait_word = w;
+      if (joining) begin
+        waited = (join_wait.count != 0 && join_wait.seq == w.seq) ?
+            (join_wait.count == 255 ? 255 : join_wait.count + 1) : 1;
+        if (join_wait.count != 0) cov_count_taken++;
+      end else begin
+        waited = (w == s.wait_word) ? (s.wait_count == 255 ? 255 : s.wait_count + 1) : 1;
+      end
+      n.wait_word  = w;
       n.wait_count = waited;
       if (acting && (votes == count4(members) || waited >= int'(cmd_watchdog))) begin
         if (votes == count4(members)) cov_unanimous++;
@@ -538,6 +527,7 @@ module tb_fault;
     for (int c = 0; c < NumChannels; c++) begin
       n.rec_health[c] = '0;
       n.rec_cmd[c] = '0;
+      n.rec_wait[c] = '0;
     end
     m[i] = n;
   endtask
@@ -562,6 +552,7 @@ module tb_fault;
     for (int c = 0; c < NumChannels; c++) begin
       n.rec_health[c] = '0;
       n.rec_cmd[c] = '0;
+      n.rec_wait[c] = '0;
     end
     if (keep_command) begin
       n.cmd = m[i].cmd;
@@ -743,7 +734,13 @@ module tb_fault;
            m[i].cmd_seq,
            m[i].cmd_failed
            ));
-    if (o_command[i] !== (m[i].cmd_busy ? m[i].cmd : '0)) fail($sformatf("ch%0d own.command", i));
+    begin
+      cmd_word_t sent;
+      sent = m[i].cmd_busy ? m[i].cmd : '0;
+      sent.reserved = {m[i].wait_word.seq, 8'(m[i].wait_count)};
+      if (o_command[i] !== sent)
+        fail($sformatf("ch%0d own.command %h model %h", i, o_command[i], sent));
+    end
     if (o_events[i] !== events) fail($sformatf("ch%0d events %b model %b", i, o_events[i], events));
     if (o_events[i][5] && o_start_target[i] !== 2'(m[i].rb_target)) fail("rebuild target");
     if (t_edge && !down[i]) begin
@@ -829,6 +826,8 @@ module tb_fault;
           for (int c = 0; c < NumChannels; c++) begin
             m[i].rec_health[c] = agree_rec[c].health;
             m[i].rec_cmd[c] = agree_rec[c].command;
+            m[i].rec_cmd[c].reserved = '0;
+            m[i].rec_wait[c] = agree_rec[c].command.reserved;
           end
         end
         if (live && t_edge && m[i].events[5]) lm[i].pass_uncorr = 0;
@@ -1190,8 +1189,9 @@ module tb_fault;
     if (o_start_state[1] !== 2'd2) fail("stopped channel did not rejoin as a late joiner");
 
     // A channel that stops while a majority command is being counted keeps its own word and
-    // adopts two frames later. Every count starts again at that edge, so the command expires
-    // in every channel alike instead of executing in the peers only.
+    // adopts two frames later with the peers' count. Written in frame L, the command counts
+    // 1 to 3 at the edges that end L + 1 to L + 3, the joiner adopting at the last, and
+    // executes everywhere at the edge that ends L + 4.
     write_cmd(4'b1011, CmdInclude, 2, 8'h51);
     wait_frames(3);
     expect_all(4'b1001, "include before the join", 1, 4'b0000);
@@ -1203,13 +1203,57 @@ module tb_fault;
     wait_frames(1);
     to_slot(20);
     down[1] = 0;
-    wait_frames(8);
-    expect_all(4'b1101, "majority command across a join", 1, 4'b0000);
-    if (o_exclude[1] !== 4'b0000 || o_start_state[1] !== 2'd2 || !o_adopted[1])
-      fail("joiner not adopted with the peers' mask");
-    if (o_cmd_busy !== '0 || !o_cmd_failed[0] || o_cmd_seq[0] !== 8'h52)
-      fail("restarted majority command did not expire");
+    wait_frames(2);
+    to_slot(5);
+    if (!o_adopted[1] || o_start_state[1] !== 2'd2)
+      fail("joiner not adopted at the edge ending L + 3");
+    expect_all(4'b1101, "majority command before its watchdog edge", 1, 4'b0000);
+    if (o_exclude[1] !== 4'b0000) fail("joiner executed the majority command early");
+    wait_frames(1);
+    to_slot(5);
+    expect_all(4'b1101, "majority command across a join", 1, 4'b1000);
+    if (o_exclude[1] !== 4'b1000)
+      fail("joiner did not execute the majority command with its peers");
+    if (o_cmd_busy !== '0 || o_cmd_failed[0] || o_cmd_seq[0] !== 8'h52)
+      fail("majority command across a join not reported as done");
     cmd_watchdog = 8'd3;
+
+    // A faulty channel that shows itself locked and unadopted in every other frame does not
+    // hold back a majority command of channels 0 and 2. It is excluded, so E is 0 to 2 and the
+    // command executes at the edge that ends L + 3.
+    lie = 1;
+    liar_rec = '0;
+    liar_rec.health.locked = 1;
+    liar_rec.health.started = 1;
+    liar_rec.health.exclude = 4'b1000;
+    write_cmd(4'b0101, CmdInclude, 3, 8'h61);
+    for (int f = 1; f <= 3; f++) begin
+      liar_rec.health.adopted = f % 2 == 0;
+      wait_frames(1);
+    end
+    to_slot(5);
+    expect_all(4'b0101, "toggling joiner, before the watchdog edge", 1, 4'b1000);
+    liar_rec.health.adopted = 0;
+    wait_frames(1);
+    to_slot(5);
+    expect_all(4'b0101, "majority command with a toggling joiner", 1, 4'b0000);
+    if (o_exclude[1] !== 4'b0000 || o_cmd_busy[0] || o_cmd_failed[0] || o_cmd_seq[0] !== 8'h61)
+      fail("majority command held back by a toggling joiner");
+
+    // The same in every frame, with a count in its record that adopted channels must ignore.
+    liar_rec.health.started   = 0;
+    liar_rec.health.exclude   = 4'b0000;
+    liar_rec.command.reserved = {8'h62, 8'd200};
+    write_cmd(4'b0101, CmdExclude, 3, 8'h62);
+    wait_frames(3);
+    to_slot(5);
+    expect_all(4'b0101, "steady joiner, before the watchdog edge", 1, 4'b0000);
+    wait_frames(1);
+    to_slot(5);
+    expect_all(4'b0101, "majority command with a steady joiner", 1, 4'b1000);
+    if (o_exclude[1] !== 4'b1000 || o_cmd_busy[0] || o_cmd_failed[0] || o_cmd_seq[0] !== 8'h62)
+      fail("majority command held back by a steady joiner");
+    lie = 0;
 
     // power-up with three locked and the start watchdog, which a lost record clears
     start_watchdog = 8'd3;
@@ -1242,10 +1286,10 @@ module tb_fault;
 
     if (cov_start4 == 0 || cov_start3 == 0 || cov_join == 0 || cov_unanimous == 0 ||
         cov_majority == 0 || cov_expired == 0 || cov_accused == 0 || cov_incl_ok == 0 ||
-        cov_incl_fail == 0 || cov_drop == 0 || cov_reports < 100 || cov_count_restart == 0 ||
+        cov_incl_fail == 0 || cov_drop == 0 || cov_reports < 100 || cov_count_taken == 0 ||
         cov_pass_lost == 0 || cov_wb_nibbles == 0)
       fail($sformatf(
-           "scenario not reached: start %0d/%0d join %0d cmd %0d/%0d expired %0d accused %0d incl %0d/%0d drop %0d reports %0d count restart %0d pass lost %0d nibbles %0d",
+           "scenario not reached: start %0d/%0d join %0d cmd %0d/%0d expired %0d accused %0d incl %0d/%0d drop %0d reports %0d count taken %0d pass lost %0d nibbles %0d",
            cov_start4,
            cov_start3,
            cov_join,
@@ -1257,7 +1301,7 @@ module tb_fault;
            cov_incl_fail,
            cov_drop,
            cov_reports,
-           cov_count_restart,
+           cov_count_taken,
            cov_pass_lost,
            cov_wb_nibbles
            ));
