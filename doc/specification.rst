@@ -361,8 +361,14 @@ round 1. Its layout is ``ldr_pkg::record_t``, word ``w`` being bits ``32w+31 .. 
      - 159..156
      - zero
    * - 5
-     - 191..160
+     - 175..160
      - command word (``cmd_word_t``)
+   * - 5
+     - 183..176
+     - command watchdog count (``cmd_wait_t``), in the reserved bits of the command word
+   * - 5
+     - 191..184
+     - sequence tag of the counted word
    * - 6
      - 223..192
      - health word (``health_t``)
@@ -555,23 +561,26 @@ frame that ends there: at once when every channel of ``E`` sent it, otherwise on
 command watchdog has counted ``cmd_watchdog`` consecutive frames in which the same word
 held a strict majority (a setting of 0 or 1 executes at the first such frame).
 
-The count is restarted in every channel at an edge where a channel adopts the agreed
-state (see the late join below). At such an edge a word with a strict majority counts
-its first frame, as if it had no majority before. Every channel can tell from the agreed
-health words of the frame that a channel ``j`` adopts at this edge: ``j`` shows
-``locked`` and not ``adopted``, and two channels other than ``j`` show ``started`` and
-``adopted``, agree on the mask and show no pass running. The joiner cannot know how long
-its peers have counted, so all of them start again together, and every fault-free
-channel, the joiner included, executes every command at the same edge.
+Every channel sends its command watchdog in its record, in the reserved bits of the
+command word (``cmd_wait_t``): the count reached at the last edge and the sequence tag
+of the counted word, both zero while no word is counted. A channel that adopts the agreed
+state at an edge (see the late join below) takes the watchdog from the same two channels
+whose mask it adopts. If their count is not zero and their tag equals the tag of the
+majority word of the frame, the joiner counts on from their count, and otherwise the word
+counts its first frame. An adopted channel never takes a count from a record. Every
+fault-free channel, the joiner included, therefore executes every command at the same
+edge, and a faulty channel that shows a late join in its health word changes no count.
+Because the joiner knows the counted word only by its tag, software gives
+every new command a tag that differs from the one before. Command words are always
+compared without their reserved bits.
 
 A local command word that has not executed by the ``cmd_watchdog + 2``-th frame edge
 after it was written expires and is reported as failed. A write in the last slot of a
 frame counts as written in the next frame, unless the edge executes a restart (see the
 restart below), and a new write replaces a busy word. An executed command clears the
 matching local command word at the same edge. The command-done event reports only the
-local word, executed or expired. A command whose count was restarted by a late join can
-expire before it executes, and software then repeats it. Operation values 0 and 6 to 15 never
-execute and expire as failed.
+local word, executed or expired. Operation values 0 and 6 to 15 never execute and expire
+as failed.
 
 .. list-table::
    :header-rows: 1
@@ -609,11 +618,11 @@ After a core reset a channel is not adopted and keeps its cluster in reset. Once
 locked and receives agreed records, it looks at the other channels' agreed health words.
 
 * If at least two other channels show ``started`` and ``adopted``, agree on the
-  exclusion mask and show no pass running, the channel adopts that mask at the next
-  edge and applies the rules of that edge with it. It is then a late joiner and holds
-  its cluster in reset (``cluster_hold``) until a restart executes. The command watchdog
-  of every channel restarts at that edge. A channel does
-  not adopt while a pass runs, because it could not time the pass's end.
+  exclusion mask and the command watchdog and show no pass running, the channel adopts
+  that mask and watchdog at the next edge and applies the rules of that edge with them.
+  It is then a late joiner and holds its cluster in reset (``cluster_hold``) until a
+  restart executes. A channel does not adopt while a pass runs, because it could not time
+  the pass's end.
 * If no channel shows ``started``, the power-up start applies. The start watchdog
   counts frame edges from the edge after the agreed health words first show at least
   three channels locked, and clears when they show fewer. With a first showing in frame

@@ -92,7 +92,8 @@ slot 0.
    * - start watchdog
      - edges with at least three channels shown locked, 8 bits, saturating
    * - command watchdog
-     - the majority word and the number of consecutive frames it had a majority
+     - the majority word and the number of consecutive frames it had a majority, sent in
+       the own record
    * - rebuild
      - pass active, target, done and awaiting its decision, last pass failed
 
@@ -103,8 +104,9 @@ Start and late join
 ~~~~~~~~~~~~~~~~~~~
 
 A channel that is not adopted and whose own agreed health word shows ``locked`` looks
-for two other channels that show ``started`` and ``adopted``, show the same mask and run
-no pass. If there are two, it takes their mask at this edge, becomes adopted, sets
+for two other channels that show ``started`` and ``adopted``, show the same mask and
+command watchdog and run no pass. If there are two, it takes their mask and watchdog at
+this edge, becomes adopted, sets
 ``start_state`` to 2 and holds its cluster. The same edge then applies the command and
 the other rules with the adopted mask, so a joiner that adopts at the edge of a restart
 or a reintegrate command takes part in it.
@@ -134,12 +136,17 @@ consecutive frames in which that same word had the majority, and the word execut
 edge where the count reaches ``cmd_watchdog``. Only a channel that is adopted, or adopts
 at this edge, executes.
 
-A joiner cannot know how long its peers have counted, so the count starts again in every
-channel at an edge where any channel adopts. The digest works out the late-join test for
-each of the four channels from the records, not just for this one, and ``joining`` is set
-when a channel that shows ``locked`` and not ``adopted`` passes it. At such an edge a
-majority word counts 1, in the joiner and in its peers alike. A word whose count was
-restarted often expires before it executes, which software sees as a failed command.
+Every channel sends its command watchdog in the reserved bits of ``own.command``, as a
+``cmd_wait_t``: the count and the ``seq`` of the counted word, both zero when nothing is
+counted. A joiner takes them from the same two channels whose mask it adopts, and the two
+must show the same count and tag as well as the same mask. If the tag equals the ``seq``
+of this frame's majority word and the count is not zero, the joiner counts on from it,
+otherwise it counts 1. From then on it counts in step with its peers and executes at the
+same edge. An adopted channel never takes a count from a record, so a faulty channel that
+shows ``locked`` and not ``adopted`` in its records changes no count.
+
+All command word comparisons ignore the reserved bits. They are cleared when the agreed
+words are loaded and when the local word is written.
 
 .. list-table::
    :header-rows: 1
@@ -207,7 +214,8 @@ Health word and command
 ``locked``, ``started``, ``adopted``, ``rebuild_active``, ``rebuild_target``,
 ``rebuild_error`` (``rebuild.error``), ``rebuild_lost`` (``rebuild.lost``),
 ``cluster_hold``, ``rebuild_progress`` and the ``wb_lost`` nibble. Bits 6..5 are zero.
-``own.command`` is the local word while it is busy and zero otherwise.
+``own.command`` is the local word while it is busy and zero otherwise, with the
+command watchdog in its reserved bits.
 
 The lost write-back counter adds ``rebuild.wb_lost`` (0 to 4 a cycle) and saturates at
 16 bits. It is sampled at the edge before every frame ``n`` with ``n mod 4 = 0``, and
@@ -282,7 +290,11 @@ command, exclusion of a liar whose mask differs, a liar's command that does not 
 once excluded, a liar shown unadopted that is left out of ``E``, a rebuild that reads an
 uncorrectable word and one that includes, one accuser and then two, a late join after a
 core reset with the restart that releases it, a channel whose frame clock stops, a channel
-that stops during a majority exclude and adopts two frames later, and the start of three
+that stops during a majority exclude, adopts two frames later with the peers' count and
+executes the exclude at the same edge as they do, a liar that shows ``locked`` and not
+``adopted`` in every other frame, and then in every frame with a large count in its
+command word, while a command of two of the three others counts and must execute at its
+watchdog edge, and the start of three
 with the start watchdog cleared by a lost record. A rebuild whose channel 0 loses a
 write-back must fail with ``rebuild_wb_lost`` set. Random lost write-backs feed every
 channel's counter, and the model checks the nibble of every health word. Every cycle,
