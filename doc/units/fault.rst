@@ -269,6 +269,9 @@ Assertions
      - ``start_state`` 2 only while held and stopped
    * - ``a_start``
      - ``rebuild.start`` only with a pass active on an excluded target
+   * - ``a_count``
+     - while adopted, the command watchdog count only holds, goes up by one or falls to 0
+       or 1, so it is never taken from a record
    * - ``a_res_latency``
      - ``res.valid`` equals the request seen 29 active cycles earlier (simulation only)
    * - ``a_same_status``
@@ -324,7 +327,7 @@ with independent random decoded words, requests and link errors, and checks
    * - ``make formal-fault``
      - ``abc pdr`` on ``ldr_fault_fv`` at 512 cycles and 256 words. Task ``same`` proves
        ``a_same_status``, task ``checks`` proves ``a_events``, ``a_edge``, ``a_run``,
-       ``a_joined`` and ``a_start``, each with every other input free
+       ``a_joined``, ``a_start`` and ``a_count``, each with every other input free
      - pass, unbounded
 
 Not covered: the unit has not run inside ``ldr_top`` with the real exchange, scrubber and

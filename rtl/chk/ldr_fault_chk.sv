@@ -21,6 +21,8 @@ module ldr_fault_chk
     input logic                   rebuild_failed_i,
     input logic                   rebuild_wb_lost_i,
     input logic [            1:0] start_state_i,
+    input logic [            7:0] wait_count_i,
+    input logic [            7:0] next_wait_count_i,   // count for the next edge, one cycle later
     input logic                   restart_i,
     input logic                   ev_exclude_i,
     input logic                   ev_include_i,
@@ -37,6 +39,8 @@ module ldr_fault_chk
   logic              may_change_q;  // reset, not locked or an edge load in the last cycle
   logic              locked_q;
   logic              locked;
+  logic              adopted_q;
+  logic [       7:0] wait_count_q;
 
   assign state = {
     exclude_i,
@@ -57,6 +61,8 @@ module ldr_fault_chk
     state_q <= state;
     may_change_q <= !rst_ni || !locked || edge_load_i;
     locked_q <= rst_ni && locked;
+    adopted_q <= adopted_i;
+    wait_count_q <= wait_count_i;
   end
 
   // CHECK TERMS
@@ -67,6 +73,7 @@ module ldr_fault_chk
   logic joined_ok;
   logic start_ok;
   logic res_ok;
+  logic count_ok;
 
   assign any_event = restart_i | ev_exclude_i | ev_include_i | ev_rebuild_done_i | ev_cmd_done_i
       | rebuild_start_i;
@@ -77,6 +84,12 @@ module ldr_fault_chk
   assign start_ok = !rebuild_start_i || (rebuild_active_i && exclude_i[rebuild_target_i]);
   assign res_ok = !active_i || res_valid_i == res_expected_i;
 
+  // An adopted channel counts from its own state only, whatever the records show. The next
+  // state is registered one cycle after the state it was computed from.
+  assign count_ok = !adopted_q || next_wait_count_i <= 8'd1 ||
+      next_wait_count_i == wait_count_q + 8'd1 ||
+      (next_wait_count_i == 8'd255 && wait_count_q == 8'd255);
+
   // ASSERTIONS
 `ifdef FORMAL
   always @(posedge clk_i) begin
@@ -86,6 +99,7 @@ module ldr_fault_chk
       a_edge : assert (edge_ok);
       a_joined : assert (joined_ok);
       a_start : assert (start_ok);
+      a_count : assert (count_ok);
     end
   end
 `else
@@ -120,6 +134,10 @@ module ldr_fault_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_ok)
   else $error("rebuild start without an active pass of an excluded channel");
 
+  a_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_ok)
+  else $error("adopted channel took a command watchdog count");
+
   // The share array, the schedule and the decoder must deliver every read at this latency.
   a_res_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_ok)
@@ -152,6 +170,8 @@ bind ldr_fault ldr_fault_chk u_fault_chk (
     .rebuild_failed_i  (fstat.rebuild_failed),
     .rebuild_wb_lost_i (fstat.rebuild_wb_lost),
     .start_state_i     (fstat.start_state),
+    .wait_count_i      (pol_q.wait_count),
+    .next_wait_count_i (pol_next_q.wait_count),
     .restart_i         (fstat.restart),
     .ev_exclude_i      (fstat.ev_exclude),
     .ev_include_i      (fstat.ev_include),
