@@ -68,13 +68,14 @@ function automatic longint last_frame_logged();
   return frame_log[fault_reference()][$].frame;
 endfunction
 
-// Command word (record word 5) of a channel's own record, or -1 when none was logged.
+// Command word (record word 5) of a channel's own record without the command watchdog in
+// its reserved bits, or -1 when none was logged.
 function automatic longint record_command(input int chan, input longint frame);
   record_t own;
   logic [RecordW-1:0] bits;
   if (!own_record(chan, frame, own)) return -1;
   bits = own;
-  return longint'(bits[PayloadW*5+:PayloadW]);
+  return longint'(bits[PayloadW*5+:16]);
 endfunction
 
 // NARROW TRANSFERS
@@ -322,8 +323,8 @@ endfunction
 
 // Edge at which the command word executes by the command rule, as the reference channel
 // sees the agreed records, or -1. The joiner counts as a voter only from the frame after
-// its adoption edge, where its own frame numbering is the system's, and every count
-// starts again at that edge.
+// its adoption edge, where its own frame numbering is the system's. The count goes on
+// across that edge.
 function automatic longint join_model_edge(input int reference, input int joiner, input longint first,
                                            input longint last, input longint join_edge, input logic [31:0] word,
                                            input int watchdog);
@@ -348,11 +349,10 @@ function automatic longint join_model_edge(input int reference, input int joiner
       end
       bits = rec;
       electorate[s] = rec.health.adopted && !own.health.exclude[s];
-      sent[s] = bits[PayloadW*5+:PayloadW] == word;
+      sent[s] = bits[PayloadW*5+:16] == word[15:0];
     end
     voters = $countones(electorate);
     votes = $countones(electorate & sent);
-    if (f == join_edge) count = 0;
     if (voters != 0 && 2 * votes > voters) count++;
     else count = 0;
     if (count > 0 && (votes == voters || count >= (watchdog > 1 ? watchdog : 1))) return f;
@@ -361,7 +361,7 @@ function automatic longint join_model_edge(input int reference, input int joiner
 endfunction
 
 // A majority command counts its watchdog while a channel joins. Two channels write an
-// exclude command three frames before the joiner's adoption edge, and the third running
+// exclude command two frames before the joiner's adoption edge, and the third running
 // channel withholds its vote until the frame of that edge. The joiner's cluster is held,
 // so it never votes, and after the join only three votes of four keep the majority.
 task automatic test_cmd_join_watchdog();
@@ -421,7 +421,7 @@ task automatic test_cmd_join_watchdog();
   fault_seq++;
   word = make_command(CmdExclude, withholder, fault_seq);
   join_wait_frame(reset_frame - 1);
-  ready_cc = slot0_cc_of(join_edge - watchdog) + 100;
+  ready_cc = slot0_cc_of(join_edge - watchdog + 1) + 100;
   tag = timed_apb_push(voters, ready_cc - 3, 1'b1, RegCmd, 32'(word));
   join_reset(joiner, reset_frame);
   timed_apb_wait(voters, tag, ready_cc, "majority command write");
@@ -440,7 +440,7 @@ task automatic test_cmd_join_watchdog();
                    join_edge));
     return;
   end
-  expected_edge = join_model_edge(fault_reference(), joiner, join_edge - watchdog + 1, join_edge + 8, join_edge,
+  expected_edge = join_model_edge(fault_reference(), joiner, join_edge - watchdog + 2, join_edge + 8, join_edge,
                                   32'(word), watchdog);
   $display("joiner adopted at the edge ending frame %0d, the command executes at the edge ending frame %0d",
            join_edge, expected_edge);
