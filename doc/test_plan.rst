@@ -315,9 +315,9 @@ health words.
    * - ``top_cmd_join_watchdog``
      - a core reset of one channel measures the frames to its adoption edge, then a
        second reset at the same point of a frame meets an exclude command (command
-       watchdog 3) written in two channels three frames before that edge, and in the
+       watchdog 3) written in two channels two frames before that edge, and in the
        third running channel in the frame of the edge
-     - the executing edge follows the command rule with the count restarted at the
+     - the executing edge follows the command rule with the count going on across the
        join, every channel's health word, the joiner's included, changes its mask after
        that edge, nobody is accused and the joiner stays adopted
    * - ``top_wb_lost_scrub``
