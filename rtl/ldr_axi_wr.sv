@@ -107,6 +107,9 @@ module ldr_axi_wr
   logic [WordIndexW-1:0] free_index;
   logic push_any;
   logic [WordIndexW-1:0] push_index;
+  logic [WordIndexW-1:0] push_lowest;
+  logic push_held_q;  // the presented entry was refused and stays selected
+  logic [WordIndexW-1:0] push_held_index_q;
   logic push_fire;
   logic [DataW-1:0] rmw_merged;
   logic [ShareW-1:0] rmw_share;
@@ -250,15 +253,33 @@ module ldr_axi_wr
   end
 
   always_comb begin
-    push_any   = 1'b0;
-    push_index = '0;
+    push_any    = 1'b0;
+    push_lowest = '0;
     for (int i = WordSlots - 1; i >= 0; i--) begin
       if (word_valid_q[i] && word_push_q[i]) begin
-        push_any   = 1'b1;
-        push_index = WordIndexW'(i);
+        push_any    = 1'b1;
+        push_lowest = WordIndexW'(i);
       end
     end
   end
+
+  // A refused push must be presented again unchanged, so the selection is frozen until the
+  // write queue takes it. Otherwise a word that turns ready in a lower entry would replace it.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      push_held_q <= 1'b0;
+    end else if (active_i) begin
+      push_held_q <= wr_valid_o && !wr_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (active_i && wr_valid_o && !wr_ready_i) begin
+      push_held_index_q <= push_index;
+    end
+  end
+
+  assign push_index = push_held_q ? push_held_index_q : push_lowest;
 
   // RMW merge: new bytes over the decoded word.
   always_comb begin
@@ -279,7 +300,7 @@ module ldr_axi_wr
   );
 
   assign rmw_fail  = rmw_done_i && rmw_done_uncorr_i;
-  assign push_fire = wr_valid_o && wr_ready_i;
+  assign push_fire = active_i && wr_valid_o && wr_ready_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -323,7 +344,8 @@ module ldr_axi_wr
     end
   end
 
-  assign wr_valid_o = rst_ni && active_i && !flush_i && push_any;
+  // The request stays up through inactive cycles, as the write queue expects of a held write.
+  assign wr_valid_o = rst_ni && !flush_i && push_any;
   assign wr_addr_o  = word_addr_q[push_index];
   assign wr_share_o = word_share_q[push_index];
 

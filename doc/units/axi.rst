@@ -145,7 +145,11 @@ and the entry waits for the write queue. If the RMW read is uncorrectable, the e
 dropped, the word is left unchanged and the burst is answered with SLVERR.
 
 Pushes use ``shreq.wr_valid`` with ``wr_ready`` backpressure and ``wr_writeback`` low.
-When several entries wait, the lowest index goes first.
+When several entries wait, the lowest index goes first. A push that is refused stays on
+the port with the same address and share until the write queue takes it, as the share
+array requires. The refused entry is therefore kept selected even when a lower entry
+becomes ready meanwhile, and ``wr_valid`` stays high through inactive cycles. The push
+itself is counted only in an active cycle.
 
 Ordering
 ~~~~~~~~
@@ -222,7 +226,8 @@ an implication in ``a_constant_latency``). Together they say that every burst ac
 while R has not stalled since the read path was last empty has its first RVALID exactly
 31 slots after its AR handshake. The checker is bound in every unit and top-level test.
 
-It also checks R and B stability until the handshake, credit accounting (reserved
+It also checks R and B stability until the handshake, a refused share write held
+unchanged in every following cycle until it is taken (``a_push_hold``), credit accounting (reserved
 credits equal buffered beats plus beats in the ring plus beats still to issue), RLAST
 placement, the single-entry-per-word rule of the word table, that share reads are issued only in processor slots, that results come from
 the recorded slot, and quiet ports in reset and before start. At a flush the monitor and
@@ -307,6 +312,13 @@ cover the data and the parity channels.
      - every combination of ``ARADDR[11:0]``, ARLEN, ARSIZE and ARBURST (2^25) through the
        package burst rule, against the testbench model
      - passes
+   * - ``axi_wr_backpressure``
+     - 300 full and partial writes to 64 words with ``wr_ready`` high in 10% of the cycles
+       and stall cycles, so several words wait and RMW results turn ready while a push is
+       refused. The testbench requires every refused push to come back unchanged in the
+       next cycle, and the run fails unless 100 pushes were refused with other words
+       waiting
+     - passes
    * - ``axi_random`` (seeds 1 to 4)
      - random reads and writes of every size with random strobes on 48 words, error bursts,
        R, B and write-queue backpressure, stall cycles
@@ -367,6 +379,10 @@ Limitations
   of its old burst. If the clusters started again before it is pushed, it would hold
   back the B response of a new burst with the same tag. The restart hold of 18 frames
   makes this impossible in the chip.
+* The flush lowers ``wr_valid`` even when the push on the port was refused. This is how
+  a word of the partly received burst is dropped, but the share array's hold rule has no
+  exception for it, so a restart while ``wr_ready`` is low would be flagged by its
+  checker. A kept word is presented again from the next slot.
 * WLAST ends a write burst. A W channel whose WLAST disagrees with AWLEN is not
   detected.
 * A merged word with no strobe bit set is dropped, so it costs no slot and no write.

@@ -24,7 +24,7 @@ rules: read_slang -DFORMAL --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_
 prep -top ldr_axi_fv
 # RMW pushes are left free, which covers any write traffic as the read front end sees it.
 cutpoint w:u_wrap.u_axi.u_wr.rmw_push w:u_wrap.u_axi.u_wr.rmw_index_o w:u_wrap.u_axi.u_wr.rmw_addr_o
-chformal -assert -remove c:*a_word_unique c:*a_rmw_count c:*a_quiet c:*a_hold c:*a_reset_quiet c:*a_flush_clean
+chformal -assert -remove c:*a_word_unique c:*a_rmw_count c:*a_quiet c:*a_hold c:*a_push_hold c:*a_reset_quiet c:*a_flush_clean
 lemmas: chformal -assert -remove c:*a_slot c:*a_result_match c:*a_burst_rule c:*a_flush_quiet c:*a_pipe c:*a_on_time c:*a_latency c:*a_clean
 # The lemmas task proves these by induction, so the latency task may assume them.
 latency: chformal -assert -remove c:*a_slot c:*a_result_match c:*a_burst_rule c:*a_flush_quiet

@@ -716,6 +716,46 @@ module ldr_axi_tb;
   bit aw_seen;
   bit w_seen;
 
+  // PUSH HOLD
+  // A push refused by the write queue must come back unchanged in the next cycle, inactive
+  // cycles included. Only the flush may withdraw it.
+  bit push_refused;
+  logic [WordAddrW-1:0] refused_addr;
+  logic [ShareW-1:0] refused_share;
+  int n_refused;
+  int n_refused_busy;  // refused while other words were waiting too
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_refused <= 1'b0;
+    end else begin
+      if (push_refused && !flush &&
+          !(wr_valid && wr_addr == refused_addr && wr_share == refused_share))
+        $fatal(
+            1,
+            "%s: push to word %0h refused, then %s",
+            test_name,
+            refused_addr,
+            wr_valid ? $sformatf(
+                "word %0h share %h presented", wr_addr, wr_share
+            ) : "withdrawn"
+        );
+      push_refused  <= wr_valid && !(active && wr_ready);
+      refused_addr  <= wr_addr;
+      refused_share <= wr_share;
+      if (wr_valid && active && !wr_ready) begin
+        n_refused++;
+        if (words_waiting() > 1) n_refused_busy++;
+      end
+    end
+  end
+
+  function automatic int words_waiting();
+    int n = 0;
+    foreach (wq[word]) if (wq[word].size() != 0) n++;
+    return n;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && active) begin
       if (arvalid && arready) arready_seen <= 1'b1;
@@ -1041,6 +1081,29 @@ module ldr_axi_tb;
     wait_idle(2000);
   endtask
 
+  // Full and partial writes to many words while the write queue refuses most pushes, so
+  // several table entries wait and words turn ready below the one presented.
+  task automatic test_wr_backpressure();
+    for (int n = 0; n < 300; n++) begin
+      int word = 32'h4000 / 8 + $urandom_range(63);
+      int id = $urandom_range(15);
+      if ($urandom_range(2) == 0) begin
+        wr(AxiAddrW'(word * 8 + $urandom_range(7)), 0, 0, 1, id, StrbLanes);
+      end else begin
+        wr(AxiAddrW'(word * 8), $urandom_range(3), 3, 1, id, StrbFull);
+      end
+      while (op_q.size() > 4) @(posedge clk);
+    end
+    wait_idle(60000);
+    p_wr_ready = 100;
+    for (int i = 0; i < 4; i++) rd(AxiAddrW'(32'h4000 + i * 128), 15, 3, 1, i);
+    wait_idle(4000);
+    if (n_refused_busy < 100)
+      $fatal(1, "%s: only %0d pushes refused with other words waiting", test_name, n_refused_busy);
+    $display("%s: %0d pushes refused, %0d with other words waiting", test_name, n_refused,
+             n_refused_busy);
+  endtask
+
   task automatic test_random(int bursts);
     poison_words(32'h3000 / 8, 16);
     random_traffic(bursts, 32'h1000 / 8, 48, 1'b1);
@@ -1097,6 +1160,8 @@ module ldr_axi_tb;
     p_stall = 0;
     strict_latency = 1'b0;
     first_access_pending = 1'b0;
+    n_refused = 0;
+    n_refused_busy = 0;
     flush = 1'b0;
     flush_req = 1'b0;
     n_flushes = 0;
@@ -1158,6 +1223,12 @@ module ldr_axi_tb;
         test_random(1500);
       end
       "axi_flush": test_flush();
+      "axi_wr_backpressure": begin
+        p_bready = 80;
+        p_wr_ready = 10;
+        p_stall = 5;
+        test_wr_backpressure();
+      end
       "axi_reset": begin
         p_rready   = 80;
         p_bready   = 80;

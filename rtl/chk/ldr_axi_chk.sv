@@ -41,8 +41,11 @@ module ldr_axi_chk
     input logic                rvalid,
     input logic                rready,
 
-    input logic rd_valid,
-    input logic wr_valid,
+    input logic                 rd_valid,
+    input logic                 wr_valid,
+    input logic                 wr_ready,
+    input logic [WordAddrW-1:0] wr_addr,
+    input logic [   ShareW-1:0] wr_share,
 
     // READ FRONT END STATE
     input logic                       issue_beat,
@@ -226,6 +229,25 @@ module ldr_axi_chk
   // RVALID and BVALID may fall at a flush, because the cluster is in reset from that slot.
   assign hold_ok = flush || ((!r_hold_q || (rvalid && (r_payload_q == r_payload))) &&
       (!b_hold_q || (bvalid && (b_payload_q == {bid, bresp}))));
+
+  // WRITE PUSH HOLD
+  // A refused push stays on the port, inactive cycles included, until the write queue takes
+  // it. Only the flush may withdraw it, since it drops the words of a partly received burst.
+  logic                        push_hold_q;
+  logic [WordAddrW+ShareW-1:0] push_payload_q;
+  logic                        push_hold_ok;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      push_hold_q <= 1'b0;
+    end else begin
+      push_hold_q <= wr_valid && !(active && wr_ready);
+    end
+    push_payload_q <= {wr_addr, wr_share};
+  end
+
+  assign push_hold_ok = flush || !push_hold_q ||
+      (wr_valid && (push_payload_q == {wr_addr, wr_share}));
 
   // WRITE ORDER
   // At most one table entry per word, so writes to a word are pushed in AXI order.
@@ -444,7 +466,7 @@ module ldr_axi_chk
   logic slot_ok;
 
   assign quiet_ok = (started || (!arready && !awready && !wready)) &&
-      (active || (!arready && !awready && !wready && !rd_valid && !wr_valid));
+      (active || (!arready && !awready && !wready && !rd_valid));
   assign result_due = (ring_kind == 2'd1) || (ring_kind == 2'd3);
   assign slot_ok = !rd_valid || (active && (req_kind == SlotProc));
 
@@ -480,6 +502,8 @@ module ldr_axi_chk
   assert property (@(posedge clk_i) !rst_ni || rlast_ok);
   a_hold :
   assert property (@(posedge clk_i) !rst_ni || hold_ok);
+  a_push_hold :
+  assert property (@(posedge clk_i) !rst_ni || push_hold_ok);
   a_word_unique :
   assert property (@(posedge clk_i) !rst_ni || word_unique);
   a_rmw_count :
@@ -597,6 +621,9 @@ bind ldr_axi ldr_axi_chk #(
     .rready      (axi.rready),
     .rd_valid    (shreq.rd_valid),
     .wr_valid    (shreq.wr_valid),
+    .wr_ready    (shreq.wr_ready),
+    .wr_addr     (shreq.wr_addr),
+    .wr_share    (shreq.wr_share),
     .issue_beat  (u_rd.issue_beat),
     .result_beat (u_rd.result_beat),
     .ring_kind   (u_rd.ring_kind),
