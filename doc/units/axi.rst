@@ -227,8 +227,9 @@ while R has not stalled since the read path was last empty has its first RVALID 
 31 slots after its AR handshake. The checker is bound in every unit and top-level test.
 
 It also checks R and B stability until the handshake, a refused share write held
-unchanged in every following cycle until it is taken (``a_push_hold``), credit accounting (reserved
-credits equal buffered beats plus beats in the ring plus beats still to issue), RLAST
+unchanged in every following cycle until it is taken (``a_push_hold``), credit
+accounting (reserved credits equal buffered beats plus beats in the ring plus beats
+still to issue), RLAST
 placement, the single-entry-per-word rule of the word table, that share reads are issued only in processor slots, that results come from
 the recorded slot, and quiet ports in reset and before start. At a flush the monitor and
 its shadow counts start again from empty. ``a_flush_quiet`` requires every handshake and
@@ -382,7 +383,8 @@ Limitations
 * The flush lowers ``wr_valid`` even when the push on the port was refused. This is how
   a word of the partly received burst is dropped, but the share array's hold rule has no
   exception for it, so a restart while ``wr_ready`` is low would be flagged by its
-  checker. A kept word is presented again from the next slot.
+  checker. The words that are kept stay in the table and are pushed after the flush,
+  lowest index first.
 * WLAST ends a write burst. A W channel whose WLAST disagrees with AWLEN is not
   detected.
 * A merged word with no strobe bit set is dropped, so it costs no slot and no write.
