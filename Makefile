@@ -44,16 +44,68 @@ clean:
 	rm -rf $(BUILD)
 
 # SYNTHESIS AND LAYOUT
-# synth runs the OpenROAD flow's synthesis at full size. pnr takes the block to a routed
-# layout at a reduced word count (LDR_WORDS_LOG2=13, one macro per bank).
+# synth runs the flow's synthesis at full size and reports setup slack per clock on its
+# netlist. pnr lays out one unit (UNIT=link, axi, share or top) at UNIT_WORDS_LOG2.
 FLOW_HOME ?= /opt/orfs/flow
+FLOW_CORES ?= 4
+STA ?= sta
+OPENROAD ?= openroad
+UNIT ?= link
+UNIT_WORDS_LOG2 ?= 13
 FLOW_RUN = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(CURDIR)/$(BUILD)/flow/$(1) FLOW_VARIANT=$(1) NUM_CORES=$$(nproc) TMPDIR=/tmp
+  WORK_HOME=$(CURDIR)/$(BUILD)/flow/$(1) FLOW_VARIANT=$(1) NUM_CORES=$(FLOW_CORES) TMPDIR=/tmp
+FULL_RESULTS := $(BUILD)/flow/full/results/asap7/ldr_top/full
+
+# A variable of the flow as the flow's own makefile sets it
+FLOW_VAR = $$($(MAKE) -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(BUILD)/flow/$(1) FLOW_VARIANT=$(1) $(2) --no-print-directory \
+  print-$(3) | sed -n 's/^$(3): //p')
+
 synth:
 	$(call FLOW_RUN,full) LDR_WORDS_LOG2=19 synth
+	LDR_LIBS="$(call FLOW_VAR,full,,WC_LIB_FILES)" LDR_NETLIST=$(FULL_RESULTS)/1_2_yosys.v \
+	  LDR_REPORT=$(BUILD)/flow/full/synth_timing.txt DESIGN_NAME=ldr_top \
+	  SDC_FILE=syn/constraint.sdc $(STA) -no_init -no_splash -exit syn/synth_timing.tcl
+	$(PYTHON) syn/check_reports.py synth $(BUILD)/flow/full
+
 # timing stops after the floorplan, whose report holds setup and hold slack with ideal
 # clocks at the reduced word count.
 timing:
 	$(call FLOW_RUN,reduced) LDR_WORDS_LOG2=13 floorplan
+
+UNIT_VARS = LDR_UNIT=$(UNIT) LDR_WORDS_LOG2=$(UNIT_WORDS_LOG2)
+
 pnr:
-	$(call FLOW_RUN,reduced) LDR_WORDS_LOG2=13
+	$(call FLOW_RUN,$(UNIT)) $(UNIT_VARS)
+	LDR_WC_LIBS="$(call FLOW_VAR,$(UNIT),$(UNIT_VARS),WC_LIB_FILES)" \
+	  LDR_BC_LIBS="$(call FLOW_VAR,$(UNIT),$(UNIT_VARS),BC_LIB_FILES)" \
+	  PLATFORM_DIR="$(call FLOW_VAR,$(UNIT),$(UNIT_VARS),PLATFORM_DIR)" \
+	  LDR_RESULTS="$(call FLOW_VAR,$(UNIT),$(UNIT_VARS),RESULTS_DIR)" \
+	  LDR_REPORT=$(BUILD)/flow/$(UNIT)/layout_timing.txt \
+	  $(OPENROAD) -no_init -exit syn/layout_timing.tcl > $(BUILD)/flow/$(UNIT)/layout_timing.log 2>&1
+	$(PYTHON) syn/check_reports.py pnr $(BUILD)/flow/$(UNIT)
+
+# gls synthesizes the block at 2^12 words and 512-cycle frames, runs the lockstep AXI test
+# on four copies of that netlist in Verilator, and the reset test on one copy in Icarus.
+# Both use the PDK's cell models where they lie.
+IVERILOG ?= iverilog
+VVP ?= vvp
+GLS_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_, \
+  AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v \
+  SIMPLE_RVT_TT_201020.v)
+GLS_NETLIST := $(BUILD)/flow/gls/results/asap7/ldr_top/gls/1_2_yosys.v
+.PHONY: gls
+
+gls:
+	$(call FLOW_RUN,gls) LDR_WORDS_LOG2=12 LDR_FRAME_CYCLES=512 synth
+	@mkdir -p $(BUILD)/gls
+	$(VERILATOR) --binary --timing -j 3 -O1 -Wno-fatal -Wno-lint -Wno-style -DLDR_GLS_NETLIST \
+	  --top-module ldr_gls_top --Mdir $(BUILD)/gls/netlist -o ldr_gls_top rtl/ldr_pkg.sv \
+	  $(GLS_CELLS) syn/fakeram7_2048x39.sv $(GLS_NETLIST) dv/common/ldr_phy_model.sv \
+	  dv/gls/ldr_gls_top.sv > $(BUILD)/gls/build.log 2>&1 || { tail -20 $(BUILD)/gls/build.log; exit 1; }
+	$(BUILD)/gls/netlist/ldr_gls_top > $(BUILD)/gls/top.log 2>&1; tail -5 $(BUILD)/gls/top.log
+	grep -q '^PASS' $(BUILD)/gls/top.log
+	$(IVERILOG) -g2012 -o $(BUILD)/gls/reset.vvp -s ldr_gls_reset $(GLS_CELLS) \
+	  syn/fakeram7_2048x39.sv $(GLS_NETLIST) dv/gls/ldr_gls_reset.v > $(BUILD)/gls/reset_build.log 2>&1
+	$(VVP) -n $(BUILD)/gls/reset.vvp > $(BUILD)/gls/reset.log 2>&1; tail -5 $(BUILD)/gls/reset.log
+	grep -q '^PASS' $(BUILD)/gls/reset.log

@@ -1,16 +1,33 @@
-export DESIGN_NAME = ldr_top
-export DESIGN_NICKNAME = ldr_top
 export PLATFORM = asap7
 
 LDR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+LDR_UNIT ?= top
 LDR_WORDS_LOG2 ?= 19
+LDR_FRAME_CYCLES ?= 4096
 
 # RTL files in file-list order: package and interfaces, the unit lists, then the top
 LDR_HEAD := $(filter-out rtl/ldr_top.sv,$(shell grep -v '^-f' $(LDR_ROOT)/rtl/ldr.f))
 LDR_UNITS := $(shell cd $(LDR_ROOT) && cat $$(sed -n 's/^-f //p' rtl/ldr_units.f))
-export VERILOG_FILES = $(addprefix $(LDR_ROOT)/,$(LDR_HEAD) $(LDR_UNITS) rtl/ldr_top.sv)
-export VERILOG_DEFINES = -D LDR_ASAP7
+LDR_FILES := $(LDR_HEAD) $(LDR_UNITS) rtl/ldr_top.sv
+
+# A unit is laid out through its flat-port top in syn/, since the flow cannot take
+# interface ports at the top.
+ifeq ($(LDR_UNIT),top)
+export DESIGN_NAME = ldr_top
+export VERILOG_TOP_PARAMS = WordsLog2 $(LDR_WORDS_LOG2) FrameCycles $(LDR_FRAME_CYCLES)
+# The block is mapped unit by unit, since one flat mapping of all of it takes hours.
+export SYNTH_HIERARCHICAL = 1
+else
+export DESIGN_NAME = ldr_$(LDR_UNIT)_pnr
+LDR_FILES += syn/ldr_$(LDR_UNIT)_pnr.sv
+ifneq ($(filter share,$(LDR_UNIT)),)
 export VERILOG_TOP_PARAMS = WordsLog2 $(LDR_WORDS_LOG2)
+endif
+endif
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+export VERILOG_FILES = $(addprefix $(LDR_ROOT)/,$(LDR_FILES))
+export VERILOG_DEFINES = -D LDR_ASAP7
 export SDC_FILE = $(LDR_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -28,5 +45,5 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 35
-export PLACE_DENSITY = 0.55
+export CORE_UTILIZATION ?= 35
+export PLACE_DENSITY ?= 0.55
