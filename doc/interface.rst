@@ -483,6 +483,46 @@ CRC and control flits are given in :doc:`specification`. The PHY adds a fixed
 latency of 12 cycles and delivers a continuous word stream in its recovered clock.
 ``tx_data_o`` is zero while the core domain is in reset.
 
+Timing
+------
+
+Every port is timed against the core clock except the receive ports of a link, which are
+timed against that link's receive clock. Both clocks are 480 MHz (2,083 ps) in the
+reference flow. The budgets below leave 40% of the period to the logic outside the
+block on each side, and they give every port a minimum delay as well as a maximum.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - clock
+     - maximum delay
+     - minimum delay
+   * - every input except the clocks and the receive ports
+     - ``clk_i``
+     - 833 ps before the edge
+     - 104 ps after the edge
+   * - ``rx_rst_ni[l]``, ``rx_valid_i[l]``, ``rx_data_i[l]``
+     - ``rx_clk_i[l]``
+     - 833 ps before the edge
+     - 104 ps after the edge
+   * - every output
+     - ``clk_i``
+     - 833 ps before the next edge (setup outside)
+     - 104 ps after the edge (hold outside)
+
+A combinational path from an input to an output therefore has 417 ps inside the block
+at the slow corner, and its hold requirement is met by the input's own minimum delay.
+``channel_id_i`` is a strap that never changes after power-up, so no path from it is
+timed. The receive clocks are asynchronous to the core clock, and the block takes care
+of every crossing itself.
+
+Combinational paths
+~~~~~~~~~~~~~~~~~~~
+
+The outputs below depend on an input in the same cycle. The list is taken from the
+synthesized netlist at full size, and every other output comes from a register.
+
 Simulation access
 -----------------
 

@@ -9,7 +9,7 @@ import sys
 from pathlib import Path
 
 SYNTH_CLOCKS = ["core_clk", "rx_clk0", "rx_clk1", "rx_clk2"]
-LINK_CLOCKS = {"ldr_top": SYNTH_CLOCKS, "ldr_link_pnr": ["core_clk", "rx_clk0"]}
+DESIGN_CLOCKS = {"ldr_top": SYNTH_CLOCKS, "ldr_link_pnr": ["core_clk", "rx_clk0"]}
 CLOCK_PORTS = re.compile(r"^(clk_i|rx_clk_i(\[\d+\])?)$")
 LAYOUT_STEPS = [
     "1_2_yosys", "2_1_floorplan", "3_3_place_gp", "3_4_place_resized", "3_5_place_dp",
@@ -42,8 +42,8 @@ def single_dir(check, root, what):
 
 
 # SLACK REPORTS
-def read_slack(check, path, checks, corners):
-    """Parses lines written by synth_timing.tcl or layout_timing.tcl."""
+def read_slack(check, path, corners):
+    """Parses the lines written by synth_timing.tcl (no corner) or layout_timing.tcl."""
     text = check.read(path)
     if text is None:
         return {}, []
@@ -52,20 +52,18 @@ def read_slack(check, path, checks, corners):
     ended = False
     for line in text.splitlines():
         fields = line.split()
+        if corners is None and fields[:1] == ["setup"]:
+            fields.insert(1, "WC")
         if ended or not fields:
             check.fail(f"{path}: unexpected line {line!r}")
         elif fields == ["end"]:
             ended = True
-        elif fields[0] in checks and corners and len(fields) in (4, 6) and fields[1] in corners:
-            key = (fields[0], fields[1], fields[2])
-            slack[key] = None if fields[3] == "none" else float(fields[3])
-            if len(fields) == 6:
-                notes.append(f"{' '.join(key)} {fields[3]} ps from {fields[4]} to {fields[5]}")
-        elif fields[0] in checks and not corners and len(fields) in (3, 5):
-            key = (fields[0], "WC", fields[1])
-            slack[key] = None if fields[2] == "none" else float(fields[2])
-            if len(fields) == 5:
-                notes.append(f"{' '.join(key)} {fields[2]} ps from {fields[3]} to {fields[4]}")
+        elif (fields[0] in ("setup", "hold") and fields[1] in (corners or ["WC"])
+              and (len(fields) == 5 and fields[4] == "none" or len(fields) == 7)):
+            key = tuple(fields[:4])
+            slack[key] = None if fields[4] == "none" else float(fields[4])
+            if slack[key] is not None:
+                notes.append(f"{' '.join(key)} {fields[4]} ps from {fields[5]} to {fields[6]}")
         elif fields[0] == "check":
             check.fail(f"{path}: {line[6:]}")
         elif fields[0] == "unrouted" and len(fields) == 2 and fields[1].isdigit():
@@ -77,14 +75,29 @@ def read_slack(check, path, checks, corners):
     return slack, notes
 
 
-def expect_slack(check, slack, keys):
-    for key in keys:
-        if key not in slack:
-            check.fail(f"no {' '.join(key)} slack in the report")
-        elif slack[key] is None:
-            check.fail(f"no path for {' '.join(key)}")
-        elif slack[key] < 0:
-            check.fail(f"negative {' '.join(key)} slack {slack[key]} ps")
+def expect_slack(check, slack, checks, corners, clocks):
+    """Every clock and every crossing with the core clock must have a path with no negative
+    slack. Hold is not checked on crossings, and receive clocks never meet each other."""
+    for kind in checks:
+        for corner in corners:
+            for launch in clocks:
+                for capture in clocks:
+                    key = (kind, corner, launch, capture)
+                    crossing = launch != capture
+                    wanted = not crossing or (kind == "setup" and "core_clk" in (launch, capture))
+                    if key not in slack:
+                        check.fail(f"no {' '.join(key)} line in the report")
+                    elif wanted and slack[key] is None:
+                        check.fail(f"no path for {' '.join(key)}")
+                    elif not wanted and slack[key] is not None:
+                        check.fail(f"unexpected path for {' '.join(key)}")
+                    elif wanted and slack[key] < 0:
+                        check.fail(f"negative {' '.join(key)} slack {slack[key]} ps")
+
+
+def worst(slack, kind, corner):
+    values = [v for k, v in slack.items() if k[:2] == (kind, corner) and v is not None]
+    return min(values) if values else None
 
 
 # SYNTHESIS
@@ -106,8 +119,8 @@ def check_synth(check, root):
     if reports is None:
         return
     cells, area = synth_cells(check, reports)
-    slack, notes = read_slack(check, root / "synth_timing.txt", {"setup"}, None)
-    expect_slack(check, slack, [("setup", "WC", clock) for clock in SYNTH_CLOCKS])
+    slack, notes = read_slack(check, root / "synth_timing.txt", None)
+    expect_slack(check, slack, ["setup"], ["WC"], SYNTH_CLOCKS)
     print(f"synth: {cells} cells, {area} um2")
     for note in notes:
         print(f"  {note}")
@@ -201,21 +214,16 @@ def check_layout(check, root):
         if value:
             check.fail(f"{name} is {value}")
 
-    slack, notes = read_slack(check, root / "layout_timing.txt", {"setup", "hold"}, {"WC", "BC"})
-    clocks = LINK_CLOCKS.get(design, ["core_clk"])
-    expect_slack(check, slack, [(kind, corner, clock) for kind in ("setup", "hold")
-                                for corner in ("WC", "BC") for clock in clocks])
+    slack, notes = read_slack(check, root / "layout_timing.txt", ["WC", "BC"])
+    clocks = DESIGN_CLOCKS.get(design, ["core_clk"])
+    expect_slack(check, slack, ["setup", "hold"], ["WC", "BC"], clocks)
     if slack.get(("unrouted",)) != 0:
         check.fail(f"unrouted nets: {slack.get(('unrouted',), 'not reported')}")
 
     check_port_delays(check, results / "6_final.sdc", port_bits(check, results / "6_final.v", design))
 
-    worst = {}
-    for (kind, corner, _), value in ((k, v) for k, v in slack.items() if len(k) == 3):
-        if value is not None:
-            worst[(kind, corner)] = min(value, worst.get((kind, corner), value))
-    figures = " ".join(f"{kind} {corner} {worst.get((kind, corner), 'none')}"
-                       for kind in ("setup", "hold") for corner in ("WC", "BC"))
+    figures = ", ".join(f"{kind} {corner} {worst(slack, kind, corner)}"
+                        for kind in ("setup", "hold") for corner in ("WC", "BC"))
     print(f"{design}: {cells} cells, {area} um2, {figures} ps, DRC {drc}, "
           f"{elapsed / 60:.1f} min, peak {peak / 1048576:.1f} GB")
     for note in notes:

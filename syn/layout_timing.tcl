@@ -13,20 +13,23 @@ read_spef $::env(LDR_RESULTS)/6_final.spef
 
 set report [open $::env(LDR_REPORT) w]
 
-# SLACK PER CORNER AND CLOCK
+# SLACK PER CORNER AND CLOCK PAIR
 foreach corner {WC BC} {
-  foreach clock [all_clocks] {
-    foreach {check delay} {setup max hold min} {
-      set paths [find_timing_paths -corner $corner -path_delay $delay -to $clock \
-        -group_path_count 1]
-      if {[llength $paths] == 0} {
-        puts $report "$check $corner [get_name $clock] none"
-        continue
+  foreach launch [all_clocks] {
+    foreach capture [all_clocks] {
+      foreach {check delay} {setup max hold min} {
+        set paths [find_timing_paths -corner $corner -path_delay $delay -from $launch \
+          -to $capture -group_path_count 1]
+        set pair "[get_name $launch] [get_name $capture]"
+        if {[llength $paths] == 0} {
+          puts $report "$check $corner $pair none"
+          continue
+        }
+        set path [lindex $paths 0]
+        puts $report [format "%s %s %s %.1f %s %s" $check $corner $pair \
+          [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+          [get_full_name [get_property $path endpoint]]]
       }
-      set path [lindex $paths 0]
-      puts $report [format "%s %s %s %.1f %s %s" $check $corner [get_name $clock] \
-        [get_property $path slack] [get_full_name [get_property $path startpoint]] \
-        [get_full_name [get_property $path endpoint]]]
     }
   }
 }

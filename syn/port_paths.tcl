@@ -6,7 +6,8 @@ link_design $::env(DESIGN_NAME)
 
 # Every input and output is put on one virtual clock with no budget and no exception, so
 # that any combinational path between two ports shows up as a timed path.
-create_clock -name port_clock -period 10000
+set period 10000
+create_clock -name port_clock -period $period
 set inputs {}
 foreach port [all_inputs] {
   if {![regexp {^(clk_i|rx_clk_i)(\[\d+\])?$} [get_full_name $port]]} {
@@ -42,7 +43,7 @@ foreach output [lsort -dictionary [dict keys $reached]] {
       -group_path_count 1]
     if {[llength $paths] > 0} {
       set path [lindex $paths 0]
-      lappend sources [format "%s:%.0f" $bus [get_property $path arrival]]
+      lappend sources [format "%s:%.0f" $bus [expr {$period - [get_property $path slack]}]]
     }
   }
   puts $report "path $output $sources"

@@ -11,18 +11,22 @@ set_false_path -from [get_ports {rst_ni rx_rst_ni*}]
 
 set report [open $::env(LDR_REPORT) w]
 
-# SETUP PER CLOCK
-foreach clock [all_clocks] {
-  set name [get_name $clock]
-  set paths [find_timing_paths -path_delay max -to $clock -group_path_count 1]
-  if {[llength $paths] == 0} {
-    puts $report "setup $name none"
-    continue
+# SETUP PER CLOCK PAIR
+# Paths within one clock and the crossings between clocks are reported apart, because a
+# crossing is held to its maximum delay and would hide the worst path of its clock.
+foreach launch [all_clocks] {
+  foreach capture [all_clocks] {
+    set paths [find_timing_paths -path_delay max -from $launch -to $capture -group_path_count 1]
+    set pair "[get_name $launch] [get_name $capture]"
+    if {[llength $paths] == 0} {
+      puts $report "setup $pair none"
+      continue
+    }
+    set path [lindex $paths 0]
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    puts $report [format "setup %s %.1f %s %s" $pair [get_property $path slack] $start $end]
   }
-  set path [lindex $paths 0]
-  set start [get_full_name [get_property $path startpoint]]
-  set end [get_full_name [get_property $path endpoint]]
-  puts $report [format "setup %s %.1f %s %s" $name [get_property $path slack] $start $end]
 }
 puts $report "end"
 close $report

@@ -122,24 +122,30 @@ module ldr_gls_reset;
   );
 
   // CHECKS
-  // Control outputs must be known from the second reset cycle on. Data outputs are only
-  // counted, since a payload is don't-care while its valid is low.
-  wire [14:0] control = {awready, wready, bvalid, arready, rvalid, rlast, pready, pslverr,
-                         s_tready, m_tvalid, m_tlast, cluster_ce, cluster_rst, irq, ^tx_data};
-  wire [7:0] flags = irq_agreed;
+  // Handshake, reset and interrupt outputs and the link lines must be known from the
+  // second reset cycle on. A payload, last flags included, must be known whenever its
+  // valid or ready is high, and is only counted otherwise.
+  wire [13:0] control = {awready, wready, bvalid, arready, rvalid, pready, s_tready,
+                         m_tvalid, cluster_ce, cluster_rst, irq, ^irq_agreed, ^tx_data,
+                         pslverr};
+  wire payload_due = (bvalid && ^{bid, bresp} === 1'bx) ||
+                     (rvalid && ^{rid, rdata, rresp, rlast} === 1'bx) ||
+                     (pready && ^prdata === 1'bx) ||
+                     (m_tvalid && ^{m_tdata, m_tkeep, m_tlast, m_tid} === 1'bx);
   integer unknown_control = 0;
   integer unknown_data = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle >= 2) begin
-      if ((^control) === 1'bx || (^flags) === 1'bx) begin
+      if ((^control) === 1'bx || payload_due) begin
         unknown_control = unknown_control + 1;
         if (unknown_control <= 10) begin
-          $display("cycle %0d: unknown control output %b flags %b", cycle, control, flags);
+          $display("cycle %0d: unknown control output %b", cycle, control);
         end
       end
-      if ((^{bid, bresp, rid, rdata, rresp, prdata, m_tdata, m_tkeep, m_tid}) === 1'bx) begin
+      if ((^{bid, bresp, rid, rdata, rresp, rlast, prdata, m_tdata, m_tkeep, m_tlast,
+             m_tid}) === 1'bx) begin
         unknown_data = unknown_data + 1;
       end
     end
@@ -152,7 +158,7 @@ module ldr_gls_reset;
     rst_n = 1'b1;
     repeat (RunCycles) @(posedge clk);
     $display("cluster_rst %b cluster_ce %b tx_data %h", cluster_rst, cluster_ce, tx_data);
-    $display("%0d cycles with an unknown data output", unknown_data);
+    $display("%0d cycles with an unknown payload while its valid was low", unknown_data);
     if (unknown_control == 0) begin
       $display("PASS ldr_gls_reset: every control output known from reset cycle 2 to cycle %0d",
                cycle);

@@ -16,8 +16,15 @@ module ldr_gls_top
   localparam int unsigned TimeoutFrames = 300;
   localparam logic [AxiAddrW-1:0] BaseAddr = 22'h01_2340;
 
-  // Rate offsets of the four core clocks, in ppm
-  localparam real ClockPpm[NumChannels] = '{0.0, 40.0, -30.0, 70.0};
+  // Rate offset of each core clock, in ppm
+  function automatic real clock_ppm(input int ch);
+    case (ch)
+      1: return 40.0;
+      2: return -30.0;
+      3: return 70.0;
+      default: return 0.0;
+    endcase
+  endfunction
 
   // CLOCKS AND RESETS
   logic clk[NumChannels];
@@ -29,7 +36,7 @@ module ldr_gls_top
     initial begin
       clk[ch] = 1'b0;
       #(ch * 517.0);
-      forever #(Period / 2.0 / (1.0 + ClockPpm[ch] * 1.0e-6)) clk[ch] = ~clk[ch];
+      forever #(Period / 2.0 / (1.0 + clock_ppm(ch) * 1.0e-6)) clk[ch] = ~clk[ch];
     end
   end
 
@@ -71,6 +78,15 @@ module ldr_gls_top
     errors++;
     $display("%t ERROR %s", $realtime, text);
   endtask
+
+  typedef enum logic [2:0] {
+    Wait,
+    WriteAddress,
+    WriteData,
+    WriteResponse,
+    ReadAddress,
+    ReadData
+  } step_e;
 
   // CHANNELS
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_chan
@@ -133,7 +149,7 @@ module ldr_gls_top
         .s_axi_awaddr_i(awaddr),
         .s_axi_awlen_i(8'(Beats - 1)),
         .s_axi_awsize_i(3'd3),
-        .s_axi_awburst_i(BurstIncr),
+        .s_axi_awburst_i(2'b01),
         .s_axi_awlock_i(1'b0),
         .s_axi_awcache_i(4'd0),
         .s_axi_awprot_i(3'd0),
@@ -152,7 +168,7 @@ module ldr_gls_top
         .s_axi_araddr_i(araddr),
         .s_axi_arlen_i(8'(Beats - 1)),
         .s_axi_arsize_i(3'd3),
-        .s_axi_arburst_i(BurstIncr),
+        .s_axi_arburst_i(2'b01),
         .s_axi_arlock_i(1'b0),
         .s_axi_arcache_i(4'd0),
         .s_axi_arprot_i(3'd0),
@@ -201,15 +217,6 @@ module ldr_gls_top
     // The stimulus moves only in cluster cycles, as a cluster clocked through cluster_ce_o
     // would, so that the four channels see identical request streams. Every burst is
     // written and acknowledged in turn, then all are read back to back.
-    typedef enum logic [2:0] {
-      Wait,
-      WriteAddress,
-      WriteData,
-      WriteResponse,
-      ReadAddress,
-      ReadData
-    } step_e;
-
     step_e step;
     longint cc;
     int burst;
