@@ -11,7 +11,7 @@ FRAME_RUN := +verilator+rand+reset+2
 FRAME_CASES_512 := clean:1 clean:2 clean:3 clean:4 silent:5 silent:6 twofaced:7 twofaced:8 \
                    spread:9 circle:10 skewed:11 latejoin:12 latejoin_twofaced:13
 FRAME_CASES_4096 := circle:21 twofaced:22
-FRAME_REC_CASES := record_hold record_markers record_expire
+FRAME_REC_CASES := record_hold record_markers record_expire coarse_jump lonely
 
 .PHONY: test-frame formal-frame lint-frame
 TESTS += test-frame
@@ -28,11 +28,26 @@ lint-frame:
 
 # The skew proof steps all three fault-free clocks one frame at a time. The locked proofs
 # check the frame clock RTL cycle by cycle against its reference, by 8-step induction.
+# skew_phase_limit must find its counterexample, a known limit of the skew bound.
 formal-frame:
 	@mkdir -p $(FRAME_DIR)
 	$(SBY) -f -d $(FRAME_DIR)/skew_proof dv/frame/ldr_frame_skew.sby prove
+	$(SBY) -f -d $(FRAME_DIR)/skew_phase4096 dv/frame/ldr_frame_skew.sby phase4096
+	$(SBY) -f -d $(FRAME_DIR)/skew_phase512 dv/frame/ldr_frame_skew.sby phase512
+	$(SBY) -f -d $(FRAME_DIR)/skew_phase_limit dv/frame/ldr_frame_skew.sby phase_limit
+	$(SBY) -f -d $(FRAME_DIR)/slack_symmetry dv/frame/ldr_frame_skew.sby slack_symmetry
 	$(SBY) -f -d $(FRAME_DIR)/locked512 dv/frame/ldr_frame_rtl.sby locked512
 	$(SBY) -f -d $(FRAME_DIR)/locked4096 dv/frame/ldr_frame_rtl.sby locked4096
+
+# The link's marker delivery, one link looped back through a PHY delay line in one clock
+# domain, at 16 cycles a frame and a 2-cycle PHY. BMC to depth 24, which covers the first
+# markers after the receiver aligns. Each further step doubles the run time.
+FORMAL += formal-link-marker
+.PHONY: formal-link-marker
+formal-link-marker:
+	@mkdir -p $(FRAME_DIR)
+	$(SBY) -f -d $(FRAME_DIR)/link_marker_reach dv/link/formal/ldr_link_marker.sby reach
+	$(SBY) -f -d $(FRAME_DIR)/link_marker_delay dv/link/formal/ldr_link_marker.sby delay
 
 $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb: \
     $(FRAME_DIR)/f%/Vldr_frame_tb: rtl/ldr_frame.f $(wildcard rtl/ldr_frame*.sv) \
@@ -50,11 +65,12 @@ $(FRAME_DIR)/rec512/Vldr_frame_rec_tb $(FRAME_DIR)/rec4096/Vldr_frame_rec_tb: \
 	    || (cat $(@D)/build.log; exit 1)
 
 $(FRAME_DIR)/skew/Vldr_frame_skew_tb: rtl/ldr_frame_pkg.sv rtl/ldr_frame_slack.sv \
-    dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_tb.sv
+    dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_sym_fv.sv dv/frame/ldr_frame_skew_tb.sv
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-DECLFILENAME -O2 -j 3 \
 	    --top-module ldr_frame_skew_tb -Mdir $(@D) rtl/ldr_pkg.sv rtl/ldr_frame_pkg.sv \
-	    rtl/ldr_frame_slack.sv dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_tb.sv \
+	    rtl/ldr_frame_slack.sv dv/frame/ldr_frame_skew_fv.sv dv/frame/ldr_frame_skew_sym_fv.sv \
+	    dv/frame/ldr_frame_skew_tb.sv \
 	    > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 $(FRAME_DIR)/locked/Vldr_frame_rtl_fv_tb: rtl/ldr_frame.f $(wildcard rtl/ldr_frame*.sv) \
