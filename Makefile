@@ -85,27 +85,26 @@ pnr:
 	  $(OPENROAD) -no_init -exit syn/layout_timing.tcl > $(BUILD)/flow/$(UNIT)/layout_timing.log 2>&1
 	$(PYTHON) syn/check_reports.py pnr $(BUILD)/flow/$(UNIT)
 
-# gls synthesizes the block at 2^12 words and 512-cycle frames, runs the lockstep AXI test
-# on four copies of that netlist in Verilator, and the reset test on one copy in Icarus.
-# Both use the PDK's cell models where they lie.
+# gls synthesizes the block at 2^12 words and 512-cycle frames, then runs two tests on the
+# netlist in Icarus with the PDK's cell models where they lie: the lockstep AXI test on
+# four copies and the reset test on one copy started from unknown state.
 IVERILOG ?= iverilog
 VVP ?= vvp
 GLS_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_, \
   AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v \
   SIMPLE_RVT_TT_201020.v)
 GLS_NETLIST := $(BUILD)/flow/gls/results/asap7/ldr_top/gls/1_2_yosys.v
+GLS_SOURCES := $(GLS_CELLS) syn/fakeram7_2048x39.sv $(GLS_NETLIST)
 .PHONY: gls
 
 gls:
 	$(call FLOW_RUN,gls) LDR_WORDS_LOG2=12 LDR_FRAME_CYCLES=512 synth
 	@mkdir -p $(BUILD)/gls
-	$(VERILATOR) --binary --timing -j 3 -O1 -Wno-fatal -Wno-lint -Wno-style -DLDR_GLS_NETLIST \
-	  --top-module ldr_gls_top --Mdir $(BUILD)/gls/netlist -o ldr_gls_top rtl/ldr_pkg.sv \
-	  $(GLS_CELLS) syn/fakeram7_2048x39.sv $(GLS_NETLIST) dv/common/ldr_phy_model.sv \
-	  dv/gls/ldr_gls_top.sv > $(BUILD)/gls/build.log 2>&1 || { tail -20 $(BUILD)/gls/build.log; exit 1; }
-	$(BUILD)/gls/netlist/ldr_gls_top > $(BUILD)/gls/top.log 2>&1; tail -5 $(BUILD)/gls/top.log
+	$(IVERILOG) -g2012 -DLDR_GLS_NETLIST -o $(BUILD)/gls/top.vvp -s ldr_gls_top rtl/ldr_pkg.sv \
+	  $(GLS_SOURCES) dv/common/ldr_phy_model.sv dv/gls/ldr_gls_top.sv > $(BUILD)/gls/top_build.log 2>&1
+	$(VVP) -n $(BUILD)/gls/top.vvp > $(BUILD)/gls/top.log 2>&1; tail -5 $(BUILD)/gls/top.log
 	grep -q '^PASS' $(BUILD)/gls/top.log
-	$(IVERILOG) -g2012 -o $(BUILD)/gls/reset.vvp -s ldr_gls_reset $(GLS_CELLS) \
-	  syn/fakeram7_2048x39.sv $(GLS_NETLIST) dv/gls/ldr_gls_reset.v > $(BUILD)/gls/reset_build.log 2>&1
+	$(IVERILOG) -g2012 -o $(BUILD)/gls/reset.vvp -s ldr_gls_reset $(GLS_SOURCES) \
+	  dv/gls/ldr_gls_reset.v > $(BUILD)/gls/reset_build.log 2>&1
 	$(VVP) -n $(BUILD)/gls/reset.vvp > $(BUILD)/gls/reset.log 2>&1; tail -5 $(BUILD)/gls/reset.log
 	grep -q '^PASS' $(BUILD)/gls/reset.log

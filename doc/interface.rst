@@ -540,8 +540,8 @@ block on each side, and they give every port a minimum delay as well as a maximu
      - 104 ps after the edge
    * - every output
      - ``clk_i``
-     - 833 ps before the next edge (setup outside)
-     - 104 ps after the edge (hold outside)
+     - 833 ps before the next edge
+     - held until 104 ps after the edge
 
 A combinational path from an input to an output therefore has 417 ps inside the block
 at the slow corner, and its hold requirement is met by the input's own minimum delay.
@@ -553,7 +553,41 @@ Combinational paths
 ~~~~~~~~~~~~~~~~~~~
 
 The outputs below depend on an input in the same cycle. The list is taken from the
-synthesized netlist at full size, and every other output comes from a register.
+synthesized netlist at full size, and every other output comes from a register. Each
+path is timed with the budgets above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - from
+     - reason kept
+   * - ``cluster_rst_o``
+     - ``rst_ni``
+     - high from the first cycle of a core reset
+   * - ``s_axi_awready_o``, ``s_axi_wready_o``, ``s_axi_bvalid_o``, ``s_axi_arready_o``,
+       ``s_axi_rvalid_o``
+     - ``rst_ni``
+     - every ready and valid of the AXI target is low from the first cycle of a core
+       reset
+   * - ``s_axis_tready_o``, ``m_axis_tvalid_o``
+     - ``rst_ni``
+     - stream handshakes are low from the first cycle of a core reset
+   * - ``irq_agreed_o``, ``irq_o``
+     - ``rst_ni``
+     - interrupt outputs are low from the first cycle of a core reset
+   * - ``apb_pready_o``, ``apb_pslverr_o``
+     - ``rst_ni``
+     - the APB response is low from the first cycle of a core reset
+   * - ``s_axi_arready_o``
+     - ``s_axi_araddr_i``, ``s_axi_arlen_i``, ``s_axi_arsize_i``, ``s_axi_arburst_i``
+     - not kept: a payload-to-ready path is not allowed, and ARREADY is being moved to a
+       register (see below)
+
+The AR payload path is the one failure of the full-size synthesis report: ARLEN reaches
+ARREADY in 435 ps at the slow corner, against 417 ps of budget. It must be gone
+before the block is signed off, since an interconnect would otherwise have to chain its
+own address decode into the same cycle as the block's.
 
 Simulation access
 -----------------

@@ -64,12 +64,80 @@ figures in the table below. Layouts run with four threads (``FLOW_CORES``).
 Results
 -------
 
+Full-size synthesis (``make synth``, 2^19 words) gives the block below. Slack is at the
+slow corner before placement, with ideal clocks and no wires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells (256 macros included)
+     - 246,479
+   * - area
+     - 890,834 um²
+   * - worst setup slack, core clock
+     - -18.4 ps (``s_axi_arlen_i`` to ``s_axi_arready_o``), next +112.8 ps
+   * - worst setup slack, receive clocks
+     - +304.0 ps (``rx_data_i`` to the delineation counter)
+   * - worst setup slack, crossings
+     - +229.1 ps (held marker fields into ``rd_ok``)
+
+Layout runs (``make pnr``), each at 480 MHz with the corners WC and BC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - size
+     - cells after synthesis
+     - stage reached
+     - figures
+   * - ``link``
+     - full (one link, 4,096-cycle frames)
+     - 23,010
+     - detailed routing
+     - worst setup slack +94.6 ps after global routing with estimated wires
+   * - ``axi``
+     - full (the unit has no memory)
+     - 30,874
+     - floorplan
+     - worst setup slack +5.2 ps with ideal clocks
+   * - ``share``
+     - 2^13 words, one macro per bank
+     - not run
+     -
+     -
+
+The smaller units and the exchange were not laid out. A layout of the whole block is
+beyond the memory of the shared machine (about 18 GB for 60,000 cells).
+
+
 Gate-level simulation
 ---------------------
 
+``make gls`` synthesizes the block at 2^12 words and 512-cycle frames (229,566 cells,
+16 macros) and runs two tests on that netlist in Icarus:
+
+* ``ldr_gls_top`` (``dv/gls``) wires four copies of the netlist through the PHY models,
+  with core clocks up to 100 ppm apart. After the clusters are released each channel
+  writes six four-beat bursts, waits for every B response and reads them back to back.
+  It checks every beat against the written pattern, OKAY responses, IDs and RLAST, and
+  a first beat exactly ``ReadLatency`` (31) cluster cycles after its AR handshake, the
+  same in every channel. The same testbench passes on the RTL.
+* ``ldr_gls_reset`` starts one copy from unknown state (every flop and macro output X)
+  with all inputs driven and holds reset for 20 cycles. Every ready, valid, reset,
+  interrupt and APB response output and the link lines must be known from the second
+  reset cycle on, for 1,200 cycles. A payload (LAST flags included) must be known
+  whenever its valid is high, and is only counted otherwise.
+
 The netlist is simulated with the PDK's cell models as they lie in the flow's platform
 folder (``platforms/asap7/verilog/stdcell``, the AO, INVBUF, OA, SEQ and SIMPLE files of
-the RVT library, typical corner). They are behavioural models with primitive tables
-for the flops, which both Verilator and Icarus accept. The macros use our own model
+the RVT library, typical corner). They are behavioural models with primitive tables for
+the flops and carry zero delay. The macros use our own model
 (``syn/fakeram7_2048x39.sv``): one port, no write mask, read data registered on a read
-and held on a write, X until the first read. The models carry zero delay.
+and held on a write, X until the first read.
+
+Four copies are simulated in Icarus rather than Verilator, because Verilator had not
+finished elaborating the four netlists after 30 minutes. Icarus runs at a few cycles per
+second on four copies, so the test is kept to one short write and read sequence.

@@ -23,30 +23,30 @@ module ldr_gls_reset;
   end
 
   // OUTPUTS
-  wire        awready;
-  wire        wready;
-  wire [3:0]  bid;
-  wire [1:0]  bresp;
-  wire        bvalid;
-  wire        arready;
-  wire [3:0]  rid;
-  wire [63:0] rdata;
-  wire [1:0]  rresp;
-  wire        rlast;
-  wire        rvalid;
-  wire [31:0] prdata;
-  wire        pready;
-  wire        pslverr;
-  wire        s_tready;
-  wire [63:0] m_tdata;
-  wire [7:0]  m_tkeep;
-  wire        m_tlast;
-  wire [1:0]  m_tid;
-  wire        m_tvalid;
-  wire        cluster_ce;
-  wire        cluster_rst;
-  wire [7:0]  irq_agreed;
-  wire        irq;
+  wire         awready;
+  wire         wready;
+  wire [  3:0] bid;
+  wire [  1:0] bresp;
+  wire         bvalid;
+  wire         arready;
+  wire [  3:0] rid;
+  wire [ 63:0] rdata;
+  wire [  1:0] rresp;
+  wire         rlast;
+  wire         rvalid;
+  wire [ 31:0] prdata;
+  wire         pready;
+  wire         pslverr;
+  wire         s_tready;
+  wire [ 63:0] m_tdata;
+  wire [  7:0] m_tkeep;
+  wire         m_tlast;
+  wire [  1:0] m_tid;
+  wire         m_tvalid;
+  wire         cluster_ce;
+  wire         cluster_rst;
+  wire [  7:0] irq_agreed;
+  wire         irq;
   wire [119:0] tx_data;
 
   ldr_top u_dut (
@@ -125,9 +125,22 @@ module ldr_gls_reset;
   // Handshake, reset and interrupt outputs and the link lines must be known from the
   // second reset cycle on. A payload, last flags included, must be known whenever its
   // valid or ready is high, and is only counted otherwise.
-  wire [13:0] control = {awready, wready, bvalid, arready, rvalid, pready, s_tready,
-                         m_tvalid, cluster_ce, cluster_rst, irq, ^irq_agreed, ^tx_data,
-                         pslverr};
+  wire [13:0] control = {
+    awready,
+    wready,
+    bvalid,
+    arready,
+    rvalid,
+    pready,
+    s_tready,
+    m_tvalid,
+    cluster_ce,
+    cluster_rst,
+    irq,
+    ^irq_agreed,
+    ^tx_data,
+    pslverr
+  };
   wire payload_due = (bvalid && ^{bid, bresp} === 1'bx) ||
                      (rvalid && ^{rid, rdata, rresp, rlast} === 1'bx) ||
                      (pready && ^prdata === 1'bx) ||

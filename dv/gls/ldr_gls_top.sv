@@ -1,6 +1,13 @@
 // Four channels of the synthesized netlist wired through PHY models, with a lockstep AXI test.
 `timescale 1ps / 1fs
 
+// The netlist is synthesized with the parameters below and has none of its own.
+`ifdef LDR_GLS_NETLIST
+`define LDR_GLS_PARAMS
+`else
+`define LDR_GLS_PARAMS #(.WordsLog2(WordsLog2), .FrameCycles(FrameCycles))
+`endif
+
 module ldr_gls_top
   import ldr_pkg::*;
 #(
@@ -133,15 +140,7 @@ module ldr_gls_top
       assign rx_data[l]  = phy_data[ch][l];
     end
 
-    // The netlist is synthesized with these parameters and has none of its own.
-`ifdef LDR_GLS_NETLIST
-    ldr_top u_dut (
-`else
-    ldr_top #(
-        .WordsLog2  (WordsLog2),
-        .FrameCycles(FrameCycles)
-    ) u_dut (
-`endif
+    ldr_top `LDR_GLS_PARAMS u_dut (
         .clk_i(clk[ch]),
         .rst_ni(rst_n[ch]),
         .channel_id_i(ChanW'(ch)),
