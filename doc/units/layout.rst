@@ -8,7 +8,7 @@ laid out on its own. The unit is chosen with ``UNIT`` (``make pnr UNIT=axi``). A
 laid out through a flat-port top in ``syn/`` (``ldr_link_pnr``, ``ldr_axi_pnr``,
 ``ldr_share_pnr``), because the flow cannot take interface ports at its top. The block
 itself is mapped unit by unit (hierarchical synthesis), since one flat mapping of the
-whole block did not finish within an hour.
+whole block ran for over 45 minutes without finishing.
 
 Constraints
 -----------
@@ -75,7 +75,7 @@ slow corner before placement, with ideal clocks and no wires.
    * - cells (256 macros included)
      - 246,479
    * - area
-     - 890,834 um²
+     - 890,834 µm²
    * - worst setup slack, core clock
      - -18.4 ps (``s_axi_arlen_i`` to ``s_axi_arready_o``), next +112.8 ps
    * - worst setup slack, receive clocks
@@ -96,8 +96,10 @@ Layout runs (``make pnr``), each at 480 MHz with the corners WC and BC:
    * - ``link``
      - full (one link, 4,096-cycle frames)
      - 23,010
-     - detailed routing
-     - worst setup slack +94.6 ps after global routing with estimated wires
+     - detailed routing, not finished
+     - after global routing, with wires estimated from placement: setup +128.9 ps
+       (WC) and +772.8 ps (BC), hold +0.3 ps (WC) and +3.8 ps (BC). The router
+       left 4,833 DRC violations after its first pass and 465 after its second.
    * - ``axi``
      - full (the unit has no memory)
      - 30,874
@@ -112,12 +114,11 @@ Layout runs (``make pnr``), each at 480 MHz with the corners WC and BC:
 The smaller units and the exchange were not laid out. A layout of the whole block is
 beyond the memory of the shared machine (about 18 GB for 60,000 cells).
 
-
 Gate-level simulation
 ---------------------
 
 ``make gls`` synthesizes the block at 2^12 words and 512-cycle frames (229,566 cells,
-16 macros) and runs two tests on that netlist in Icarus:
+four macros) and runs two tests on that netlist in Icarus:
 
 * ``ldr_gls_top`` (``dv/gls``) wires four copies of the netlist through the PHY models,
   with core clocks up to 100 ppm apart. After the clusters are released each channel
