@@ -532,15 +532,15 @@ block on each side, and they give every port a minimum delay as well as a maximu
      - minimum delay
    * - every input except the clocks and the receive ports
      - ``clk_i``
-     - 833 ps before the edge
-     - 104 ps after the edge
+     - arrives up to 833 ps after the edge
+     - changes no earlier than 104 ps after the edge
    * - ``rx_rst_ni[l]``, ``rx_valid_i[l]``, ``rx_data_i[l]``
      - ``rx_clk_i[l]``
-     - 833 ps before the edge
-     - 104 ps after the edge
+     - arrives up to 833 ps after the edge
+     - changes no earlier than 104 ps after the edge
    * - every output
      - ``clk_i``
-     - 833 ps before the next edge
+     - valid 833 ps before the next edge
      - held until 104 ps after the edge
 
 A combinational path from an input to an output therefore has 417 ps inside the block
