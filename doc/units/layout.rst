@@ -96,10 +96,10 @@ Layout runs (``make pnr``), each at 480 MHz with the corners WC and BC:
    * - ``link``
      - full (one link, 4,096-cycle frames)
      - 23,010
-     - detailed routing, not finished
-     - after global routing, with wires estimated from placement: setup +128.9 ps
-       (WC) and +772.8 ps (BC), hold +0.3 ps (WC) and +3.8 ps (BC). The router
-       left 4,833 DRC violations after its first pass and 465 after its second.
+     - routed, 0 DRC violations, 0 unrouted nets
+     - 23,578 cells and 3,280 µm² after layout. Setup +115.4 ps (WC, a crossing into
+       the core clock) and +716.0 ps (BC), hold +46.0 ps (WC) and +33.3 ps (BC). About
+       128 minutes in all and 8.0 GB at the peak (detailed routing).
    * - ``axi``
      - full (the unit has no memory)
      - 30,874
