@@ -521,6 +521,80 @@ CRC and control flits are given in :doc:`specification`. The PHY adds a fixed
 latency of 12 cycles and delivers a continuous word stream in its recovered clock.
 ``tx_data_o`` is zero while the core domain is in reset.
 
+Timing
+------
+
+Every port is timed against the core clock except the receive ports of a link, which are
+timed against that link's receive clock. Both clocks are 480 MHz (2,083 ps) in the
+reference flow. The budgets below leave 40% of the period to the logic outside the
+block on each side, and they give every port a minimum delay as well as a maximum.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - clock
+     - maximum delay
+     - minimum delay
+   * - every input except the clocks and the receive ports
+     - ``clk_i``
+     - arrives up to 833 ps after the edge
+     - changes no earlier than 104 ps after the edge
+   * - ``rx_rst_ni[l]``, ``rx_valid_i[l]``, ``rx_data_i[l]``
+     - ``rx_clk_i[l]``
+     - arrives up to 833 ps after the edge
+     - changes no earlier than 104 ps after the edge
+   * - every output
+     - ``clk_i``
+     - valid 833 ps before the next edge
+     - held until 104 ps after the edge
+
+A combinational path from an input to an output therefore has 417 ps inside the block
+at the slow corner, and its hold requirement is met by the input's own minimum delay.
+``channel_id_i`` is a strap that never changes after power-up, so no path from it is
+timed. The receive clocks are asynchronous to the core clock, and the block takes care
+of every crossing itself.
+
+Combinational paths
+~~~~~~~~~~~~~~~~~~~
+
+The outputs below depend on an input in the same cycle. The list is taken from the
+synthesized netlist at full size, and every other output comes from a register. Each
+path is timed with the budgets above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - from
+     - reason kept
+   * - ``cluster_rst_o``
+     - ``rst_ni``
+     - high from the first cycle of a core reset
+   * - ``s_axi_awready_o``, ``s_axi_wready_o``, ``s_axi_bvalid_o``, ``s_axi_arready_o``,
+       ``s_axi_rvalid_o``
+     - ``rst_ni``
+     - every ready and valid of the AXI target is low from the first cycle of a core
+       reset
+   * - ``s_axis_tready_o``, ``m_axis_tvalid_o``
+     - ``rst_ni``
+     - stream handshakes are low from the first cycle of a core reset
+   * - ``irq_agreed_o``, ``irq_o``
+     - ``rst_ni``
+     - interrupt outputs are low from the first cycle of a core reset
+   * - ``apb_pready_o``, ``apb_pslverr_o``
+     - ``rst_ni``
+     - the APB response is low from the first cycle of a core reset
+   * - ``s_axi_arready_o``
+     - ``s_axi_araddr_i``, ``s_axi_arlen_i``, ``s_axi_arsize_i``, ``s_axi_arburst_i``
+     - not kept: a payload-to-ready path is not allowed, and ARREADY is being moved to a
+       register (see below)
+
+The AR payload path is the one failure of the full-size synthesis report: ARLEN reaches
+ARREADY in 435 ps at the slow corner, against 417 ps of budget. It must be gone
+before the block is signed off, since an interconnect would otherwise have to chain its
+own address decode into the same cycle as the block's.
+
 Simulation access
 -----------------
 
