@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed against the requirements before design work started, and it was
 reviewed a second time after the first fixes. Every case below was worked through the
-plan step by step and held. The plan was then fixed as shown. Cases 17 to 21 were
+plan step by step and held. The plan was then fixed as shown. Cases 17 to 26 were
 found later, in the landed RTL and at integration, and were fixed the same way.
 
 .. list-table::
@@ -190,6 +190,56 @@ found later, in the landed RTL and at integration, and were fixed the same way.
      - major
      - The scrubber issues no read before the cluster has started.
      - ``a_result_age`` in every top-level test; test-top ``top_sync_clean``
+   * - 22
+     - ARREADY depends on the AR payload through the burst-error rule and a select of
+       the credit check by ARLEN. At the slow corner that input-to-output path takes
+       most of the 417 ps that the port budgets leave, and placement would make it fail.
+     - major
+     - ARREADY comes from registers only: the slot, credit and queue checks are
+       registered a cycle ahead, and acceptance asks for room for 16 beats whatever the
+       burst. Only the core reset still reaches it, so that no transfer is accepted in
+       the first reset cycle.
+     - ``lint-axi`` path check of every AXI ready; test-top ``top_throughput_full`` and
+       the latency figure of every top-level test
+   * - 23
+     - A late joiner adopts the exclusion mask but not the command watchdog count, so a
+       majority command that is counting executes in the joiner later than in its
+       peers. Its mask then differs and it is accused and excluded.
+     - major
+     - Every channel sends its count and the tag of the counted word in its record,
+       and a joiner takes them together with the mask from two agreeing peers. A first
+       fix that restarted every channel's count at a join let a faulty channel that
+       shows itself joining in every frame block majority commands, and was replaced.
+     - test-fault joins with a counting command and with a faulty channel showing a
+       join in every frame and in every other frame; test-top ``top_cmd_join_watchdog``
+       (a known failure, see the README)
+   * - 24
+     - A scrub or rebuild write-back that finds its queue full is lost with no sign, so
+       the scrub bound can be missed unseen.
+     - minor
+     - Lost write-backs are counted, sent a nibble a frame in the health word and shown
+       as the agreed ``WB_LOST`` copies with an interrupt. A lost rebuild write-back
+       fails the pass and says so in ``REBUILD_STATUS``.
+     - test-scrub, test-regs, test-fault; test-top ``top_wb_lost_scrub`` and
+       ``top_wb_lost_rebuild``
+   * - 25
+     - A ``CMD`` write in the last slot of a frame whose edge executes a restart reaches
+       the command phase in a slack cycle in a channel that has one, and is dropped in a
+       channel that has none, so the channels split.
+     - major
+     - The command pulse is taken in active cycles only, so the write is dropped in
+       every channel alike, as ``doc/interface.rst`` states.
+     - test-regs slack-cycle case; test-top ``top_cmd_restart_last_slot``
+   * - 26
+     - The write front end picks the lowest ready word in every cycle, so a word that
+       turns ready in a lower entry replaces a push that the write queue has refused.
+       The share array's rule that a refused write is presented again unchanged breaks
+       under a write storm on one bank.
+     - major
+     - The selection is frozen while a push is refused, and the request holds through
+       slack cycles.
+     - test-axi ``axi_wr_backpressure``; test-top ``top_wb_lost_scrub`` and
+       ``top_wb_lost_rebuild``
 
 During a rebuild one channel is erased, so a further arbitrary fault is detected but
 cannot always be masked. This is outside the single-fault hypothesis, and the design

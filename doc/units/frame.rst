@@ -273,6 +273,14 @@ checker ``ldr_frame_chk`` checks the time base and recomputes the median rule ev
      - 512 and 4,096
      - joined on the edge of the newer record, locked at the next frame edge after a running
        pair, stayed in announce with the old record
+   * - edge records, a beacon that arrives in the cycle of a coarse jump, checked against
+       a model of the round
+     - 512 and 4,096
+     - the edge lands where the midpoint of the two middle values puts it
+   * - edge records, a locked channel that loses every marker
+     - 512 and 4,096
+     - stays locked with exact edges up to the fourth support decision, then listens
+       with idle flits within 4 cycles
    * - locked proof harness in simulation: a join, a lock and 400 locked frames, 3 seeds
      - 512
      - every harness assertion held, 802 fault-free arrivals each

@@ -11,8 +11,9 @@ core domain for the frame clock, together with the fields the marker carries.
 The receive half runs on ``rx_clk_i`` with ``rx_rst_ni``. Everything else, including
 the read side of the buffer, runs on ``clk_i`` with ``rst_ni``. Signals cross between
 the two only through ``ldr_sync_bit`` and ``ldr_sync_gray``, plus two data paths that
-are held stable while a synchronized count or toggle announces them. Those two paths
-are the timing exceptions in the block constraints (``syn/constraint.sdc``).
+are held stable while a synchronized count or toggle announces them. The block
+constraints (``syn/constraint.sdc``) bound every path between a receive clock and the
+core clock to 1,500 ps, as :doc:`layout` explains.
 
 .. list-table:: Files
    :header-rows: 1
@@ -382,6 +383,10 @@ register state (``+verilator+rand+reset+2``) with fixed seeds and assertions on.
      - single-bit errors on 8 markers (senders with slack 1 and with 0 to 2), 6 slack
        flits and 8 beacons (slot 0 and slot 256). The receiver stays strict throughout,
        so every data slot must be released, with one ``crc_error`` pulse per lost flit
+   * - ``slack_run``
+     - node 0 ends eight frames with three or four slack flits in a row, four of each.
+       Node 1 must show one ``crc_error`` pulse for each slack flit past the second, 12
+       in all, erase no data slot and keep its marker arrivals
    * - ``short_reset``
      - core resets of 1, 2 and 3 cycles of either node. The peer must lose alignment
        within 40 cycles, and the link must then release every slot

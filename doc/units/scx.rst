@@ -205,6 +205,11 @@ through these phases:
 * the same channel excluded, two-faced in every other frame
 * a second restart and fault-free frames
 
+A separate stream block in the same testbench is held full and given a whole delivery in
+every cycle, with source 3 excluded, against a model of the push and drop rule. The drop
+counts must reach 65,535 and stay there, source 3 must stay at zero, and a restart must
+clear the counts and the FIFO.
+
 Interrupt requests and enables are random. The outputs of the faulty channel are not
 checked until the restart after its phase. ``m_axis`` of the other channels is also
 compared across channels in every cycle.
