@@ -96,6 +96,10 @@ synth:
 	  LDR_REPORT=$(BUILD)/flow/full/synth_timing.txt DESIGN_NAME=ldr_top \
 	  SDC_FILE=syn/constraint.sdc $(STA) -no_init -no_splash -exit syn/synth_timing.tcl
 	$(PYTHON) syn/check_reports.py synth $(BUILD)/flow/full
+	LDR_LIBS="$(call FLOW_VAR,full,,WC_LIB_FILES)" LDR_NETLIST=$(FULL_RESULTS)/1_2_yosys.v \
+	  LDR_REPORT=$(BUILD)/flow/full/port_paths.txt DESIGN_NAME=ldr_top \
+	  $(STA) -no_init -no_splash -exit syn/port_paths.tcl > $(BUILD)/flow/full/port_paths.log 2>&1
+	cat $(BUILD)/flow/full/port_paths.txt
 
 # timing stops after the floorplan, whose report holds setup and hold slack with ideal
 # clocks at the reduced word count.

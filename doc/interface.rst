@@ -560,7 +560,9 @@ Combinational paths
 
 The outputs below depend on an input in the same cycle. The list is taken from the
 synthesized netlist at full size, and every other output comes from a register. Each
-path is timed with the budgets above.
+path is timed with the budgets above. The longest takes 185 ps (``rst_ni`` to
+``s_axi_arready_o``) at the slow corner before placement, against the 417 ps the
+budgets leave.
 
 .. list-table::
    :header-rows: 1
@@ -585,15 +587,9 @@ path is timed with the budgets above.
    * - ``apb_pready_o``, ``apb_pslverr_o``
      - ``rst_ni``
      - the APB response is low from the first cycle of a core reset
-   * - ``s_axi_arready_o``
-     - ``s_axi_araddr_i``, ``s_axi_arlen_i``, ``s_axi_arsize_i``, ``s_axi_arburst_i``
-     - not kept: a payload-to-ready path is not allowed, and ARREADY is being moved to a
-       register (see below)
 
-The AR payload path is the one failure of the full-size synthesis report: ARLEN reaches
-ARREADY in 435 ps at the slow corner, against 417 ps of budget. It must be gone
-before the block is signed off, since an interconnect would otherwise have to chain its
-own address decode into the same cycle as the block's.
+Every one of these paths runs from ``rst_ni`` only. No bus payload, valid or select
+reaches an output in the same cycle. ``make synth`` lists the paths with their delays.
 
 Simulation access
 -----------------

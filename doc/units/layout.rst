@@ -41,7 +41,8 @@ Make targets
      - pass condition
    * - ``synth``
      - synthesis at full size (``WordsLog2`` 19, 256 macros), then setup slack per
-       clock pair at the slow corner on the netlist
+       clock pair at the slow corner on the netlist, and the list of combinational
+       paths from input to output ports (``syn/port_paths.tcl``)
      - every clock and every crossing has a path and no negative slack
    * - ``pnr``
      - the whole flow for ``UNIT`` at ``UNIT_WORDS_LOG2`` (13 by default), then setup
@@ -73,15 +74,19 @@ slow corner before placement, with ideal clocks and no wires.
    * - figure
      - value
    * - cells (256 macros included)
-     - 246,479
+     - 246,360
    * - area
-     - 890,834 µm²
+     - 890,817 µm²
    * - worst setup slack, core clock
-     - -18.4 ps (``s_axi_arlen_i`` to ``s_axi_arready_o``), next +112.8 ps
+     - +57.5 ps (scrub write-back queue into the share write queue)
    * - worst setup slack, receive clocks
      - +304.0 ps (``rx_data_i`` to the delineation counter)
    * - worst setup slack, crossings
-     - +229.1 ps (held marker fields into ``rd_ok``)
+     - +232.9 ps (held marker fields into ``rd_ok``)
+   * - combinational port-to-port paths
+     - from ``rst_ni`` only, 185 ps at most (:doc:`../interface`, Timing)
+   * - run time
+     - 27 minutes
 
 Layout runs (``make pnr``), each at 480 MHz with the corners WC and BC:
 
@@ -142,3 +147,7 @@ and held on a write, X until the first read.
 Four copies are simulated in Icarus rather than Verilator, because Verilator had not
 finished elaborating the four netlists after 30 minutes. Icarus runs at a few cycles per
 second on four copies, so the test is kept to one short write and read sequence.
+
+Both tests passed (33.9 and 6.2 minutes) on a netlist synthesized from the RTL as it was
+before the latest changes to the fault policy, registers, scrubber and AXI front end.
+They have not been run on the current RTL.
