@@ -47,6 +47,8 @@ The design is specified in `doc/specification.rst`, and the ports in
 - Reads at a constant first-beat latency of 31 cycles for every fault case, with
   8 reads outstanding, INCR bursts up to 16 beats, a 48-beat R buffer with credits
   reserved at acceptance, and SLVERR error bursts that cannot hang the AR channel.
+  ARREADY comes from registers only: a burst is accepted when 16 credits are free,
+  whatever its length, and reserves only what it needs.
 - Writes with beat merging, read-modify-write through the exchange for partial
   words, per-word ordering against RMWs in flight and B in AW order.
 - Banked share array (four banks) with per-bank write queues, forwarding to every
@@ -62,99 +64,173 @@ The design is specified in `doc/specification.rst`, and the ports in
   start with announcements, coarse rounds on beacons and late join.
 - Two-round source-congruent exchange of a 256-bit record per channel and frame,
   delivered at one slot in every channel: two input-stream words with keep and last,
-  the interrupt requests, the command word, the health word and a rotating report
-  slice. Agreed streams leave through a 16-word FIFO with the source in TID, and
-  agreed interrupts have an enable per source and request.
+  the interrupt requests, the command word with the command watchdog count, the health
+  word and a rotating report slice. Agreed streams leave through a 16-word FIFO with the
+  source in TID, and agreed interrupts have an enable per source and request.
 - Fault policy on agreed data only: syndrome and address captures, per-channel and
   per-link error counters reported over 16 frames, commands (exclude, include,
-  restart, reintegrate, clear) by majority with unanimity or a watchdog, the power-up
-  start with its watchdog, adoption and late join, exclusion by two accusers, the
-  restart with its flush and an 18-frame cluster reset, and the rebuild decision.
+  restart, reintegrate, clear) by majority with unanimity or a watchdog whose count a
+  late joiner takes from its peers, the power-up start with its watchdog, adoption and
+  late join, exclusion by two accusers, the restart with its flush and an 18-frame
+  cluster reset, the rebuild decision, and agreed counts of lost scrub and rebuild
+  write-backs.
 - Block scrub of 64 words a frame from a pointer derived from the frame number, and
   a rebuild pass at a programmable rate under processor traffic, both writing back
   only correctable words under the drop rule.
 - APB4 register file whose configuration commits at frame edges and whose status is
   agreed data only, with a C header (`sw/ldr_regs.h`) generated from the hand-written
-  map `sw/ldr_regs.tsv` by `sw/gen_regs.py`.
+  map `sw/ldr_regs.tsv` by `sw/gen_regs.py`. The version register reads 1.0.
 
 ## Building and testing
 
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make -j4 ci
+make -j$(nproc) ci
 ```
 
-It runs `lint` (Verilator `-Wall` and slang on the simulation build and on the
-ASAP7 macro build, plus each unit's own lint), `elab` (Yosys reads the whole design
-and fails on a latch, a combinational loop, an undriven or multiply driven net, or an
-initial value), `test`, `formal` and `mutants`. `make model` runs the Murphi
-protocol models and is not part of CI. `make synth` runs the OpenROAD flow's
-synthesis at full size, `make timing` the flow up to the floorplan timing report at a
-reduced word count, and `make pnr` the whole flow at that word count. Software sees the
-block through `sw/ldr_regs.h`, which `sw/gen_regs.py` generates from the register map
-`sw/ldr_regs.tsv`; `lint-regs` fails if either no longer matches the other or the
-register table in `doc/interface.rst`.
+It runs `lint` (Verilator `-Wall` and slang on the simulation build and on the ASAP7
+macro build, plus each unit's own lint), `elab` (Yosys reads the whole design and fails
+on a latch, a combinational loop, an undriven or multiply driven net, or an initial
+value), `coverage` (every unit test and every top-level test, built with Verilator line
+and branch coverage and the cover points of the test plan), `formal` and `mutants`. The
+plain `make test` runs the same tests without coverage and is not part of CI. Every
+parallel job count follows the core count.
+
+Outside CI: `make formal-axi-prove` (the read-path invariants by induction, about 11
+minutes), `make model` (the Murphi protocol models), `make synth` (full-size synthesis
+with setup slack per clock), `make pnr UNIT=link|axi|share` (one unit through the whole
+flow and the report check), `make timing` (the block up to the floorplan at 2^13 words)
+and `make gls` (gate-level tests in Icarus, about 45 minutes). A layout of the whole
+block does not fit the 24 GiB of the reference machine (about 18 GB for 60,000 cells,
+and the block has 232,000 cells at 2^13 words), so layout runs unit by unit, as
+`doc/units/layout.rst` describes.
+
 The tools are those of the machine image (Verilator 5.052, slang, Yosys 0.69 with
-SymbiYosys and eqy, rumur); the galois package is needed only to regenerate the committed
-vectors in `dv/tests/cases/`.
+SymbiYosys and eqy, OpenROAD flow scripts, Icarus Verilog, rumur); `.ci/run` installs
+ccache from Debian's packages. The galois package is needed only to regenerate the
+committed vectors in `dv/tests/cases/`. `lint-regs` fails if the header and the register
+map no longer match each other or the register table in `doc/interface.rst`.
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| first-beat read latency | one constant, at most 32 cycles, zero variance | 31 cycles in every one of 36,918 reads over the 46 top-level tests, variance 0 | `test-top` |
-| R beats in back-to-back 8-beat read bursts | at least 97% of cycles | 97.83% at a 4,096-cycle frame | `test-top` |
-| spread of fault-free frame edges, ±100 ppm, one two-faced channel | 3 cycles | 1.93 cycles (512-cycle frames), 1.80 cycles (4,096-cycle frames, early at one neighbour and late at another) | `test-top` |
+| first-beat read latency | one constant, at most 32 cycles, zero variance | 31 cycles in every one of 41,658 reads over the 50 top-level tests that passed, variance 0 | `coverage` (top-level tests) |
+| R beats in back-to-back 8-beat read bursts | at least 97% of cycles | 97.83% at a 4,096-cycle frame, the most the schedule allows | `coverage` (`top_throughput_full`) |
+| spread of fault-free frame edges, ±100 ppm, one two-faced channel | 3 cycles | 1.80 cycles (4,096-cycle frames, early at one neighbour and late at another), 1.79 (4,096, two-faced), 1.93 at most over the 512-cycle runs | `coverage` (top-level skew tests) |
 | the same, frame unit alone, all sign combinations of ±100 ppm | 3 cycles | 2.64 cycles (4,096-cycle frames) | `test-frame` |
-| initial synchronization after reset release | 8 frames | 3.93 frames at most | `test-top` |
-| scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 million (from 2^10 words) | `test-top`; `test-scrub` |
-| marker arrival delay of an aligned link | | 17 cycles (18 at some clock phases) | `test-link` |
-| release margin at the worst frame skew | | 1 slot | `test-link` |
-| one-line RTL mutants | 30, at most two waived | 54 drawn over ten units: 51 killed, 2 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
-| setup slack at 480 MHz (2,083 ps), slow corner, 2^13 words, after floorplan with ideal clocks | no negative slack | +20.2 ps worst (input ARLEN to ARREADY); core clock fmax 484.8 MHz | `timing` |
-| full-size synthesis | | 228,717 cells including 256 macros, 888,972 um2 (213,076 cells at 2^13 words) | `synth`; `timing` |
+| initial synchronization after reset release | 8 frames | 3.93 frames at most | `coverage` (top-level sync tests) |
+| scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 to 33.45 million (2^10 words) and 33.07 million (2^8 words, 1,024-cycle frames) | `coverage` (`top_scrub_cover`, `tb_scrub`) |
+| full-size synthesis, 2^19 words, slow corner before placement | no negative setup slack at 480 MHz | core clock +57.5 ps, receive clocks +304.0 ps, crossings +232.9 ps; 246,360 cells with 256 macros, 890,817 µm²; port-to-port paths from `rst_ni` only, 185 ps at most | `synth` |
+| setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | link only, see the layout table | `pnr UNIT=link` |
+| line and branch coverage, every unit and the block | 90% each | lines 1,091 of 1,093 (99.8%), branches 651 of 653 (99.7%); every unit at 98.1% or more (table below) | `coverage` |
+| test-plan cover points | every point hit | all 7 hit | `coverage` |
+| one-line RTL mutants | 30, at most two waived | 61 drawn over ten units, 4 removed (3 do not build, 1 line gone); of the 57 in the table 55 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
+| gate-level tests of the synthesized netlist (2^12 words, 512-cycle frames) | one top-level test passes, every control output known after reset from X | four netlist copies write and read back six bursts at latency 31 in every channel; every control output known from reset cycle 2 on (Icarus, netlist of the RTL before the latest fault-policy, register and AXI changes) | `gls` |
+| CI run time | 120 minutes on 2 cores, about 30 on 8 | 30.4 minutes pinned to 6 of 8 cores beside other runs; 69.2 minutes pinned to 2 cores beside other runs, on the tree before the last fault-policy and AXI fixes | `.ci/run` |
 
-A full `.ci/run` took 33 minutes on an 8-core machine.
+Layout runs (`make pnr`, stock OpenROAD flow on ASAP7, WC and BC corners, 480 MHz):
+
+| unit | size | cells | area | setup WC / BC | hold WC / BC | router DRC | make target |
+|---|---|---|---|---|---|---|---|
+| link | full (one link, 4,096-cycle frames) | 23,578 | 3,280 µm² | +115.4 / +716.0 ps | +46.0 / +33.3 ps | 0, every net routed | `pnr UNIT=link` |
+| axi | full (no memory) | 30,874 after synthesis | | +5.2 ps at the floorplan, ideal clocks | not reached | not reached | `pnr UNIT=axi` |
+| share, and the other units | | not run | | | | | |
+
+Coverage per unit (`make coverage`, Verilator line points and branches, bound checkers
+and testbench code excluded, two exclusions listed in `dv/cover/exclusions.txt`):
+
+| unit | lines | branches |
+|---|---|---|
+| codec | 44/44 | 24/24 |
+| share | 84/84 | 47/47 |
+| axi | 179/179 | 158/158 |
+| link | 114/114 | 70/70 |
+| xsched | 54/54 | 30/30 |
+| frame | 124/124 | 82/82 |
+| scx | 102/102 | 40/40 |
+| fault | 182/184 | 104/106 |
+| scrub | 41/41 | 52/52 |
+| regs | 161/161 | 38/38 |
+| top, packages, interfaces and synchronizers | 6/6 | 6/6 |
+
+Proofs (`formal` in CI unless marked):
+
+| proof | property | depth | make target |
+|---|---|---|---|
+| decoder, random mode | any single symbol error in any of the four codewords corrected and its channel named, all data and error values free | unbounded (k-induction, 5 steps) | `formal-codec` |
+| decoder, erasure mode | erased symbol rebuilt, any further error flagged, never miscorrected, all four codewords, all data free | unbounded (k-induction, 5 steps) | `formal-codec` |
+| exchange | agreement among fault-free channels and validity, one unconstrained channel, 4-bit payloads | unbounded | `formal-scx` |
+| frame skew | edges of fault-free channels stay within 3 cycles, frame-by-frame model with the RTL slack logic | unbounded (abc pdr), within the link phase limits given under known issues | `formal-frame` |
+| frame clock RTL | locked rule, held codes, marker and frame count of one channel | unbounded (8-step induction), 512 and 4,096-cycle frames | `formal-frame` |
+| link marker delivery | one marker a frame, fields as sent, fixed delay | bounded, 24 steps (16-cycle frames) | `formal-link-marker` |
+| read latency | every accepted read's first beat exactly 31 slots after AR, RREADY and flush free | bounded, 35 steps | `formal-axi` |
+| read-path invariants | the lemmas the latency argument uses, RREADY high, flush free | unbounded (1-step induction) | `formal-axi-prove` (outside CI) |
+| fault policy | agreed outputs independent of local errors (two copies) | unbounded | `formal-fault` |
+| others | schedule (unbounded, 30-step induction), link receive (unbounded), share 12 steps, scrub 14 steps, registers 24 steps | as stated | `formal-xsched`, `formal-link`, `formal-share`, `formal-scrub`, `formal-regs` |
 
 ## Known issues
 
+- `top_cmd_join_watchdog` fails (a listed known failure). A late joiner's configuration
+  registers hold their reset values until the next restart, so with a command watchdog
+  other than the reset value of 4 its peers execute a majority command at an edge where
+  the joiner does not. Its mask then differs, and the joiner is accused and excluded. No
+  data is lost, but a fault-free channel leaves the group. With the reset settings, or
+  with unanimous commands, the joiner executes every command with its peers.
+- The frame skew proofs give the 3-cycle bound only when the marker delay of every
+  fault-free link is within 2/64 of a cycle of a whole number of cycles at 4,096-cycle
+  frames (12/16 at 512-cycle frames). With a fixed recovered-clock phase of 3/64 or more
+  the model reaches 3.02 cycles. The top-level runs, whose PHY models have random phases,
+  stay under 2 cycles. The start window (all fault-free channels locked within 3 cycles)
+  is shown by simulation only.
+- The read latency is proved to 35 steps only, which does not span a whole R-buffer
+  turnover (about 81 steps). The induction of the latency property itself did not close
+  (38 minutes with bitwuzla, abc pdr at frame 15 after 30 minutes). The invariants it
+  rests on are proved by induction outside CI. The concurrent form of the property runs
+  in every top-level test.
+- Only the link has been laid out. Its run is clean, but the report check of that run
+  fails because an aborted restart overwrote the synthesis log, whose elapsed time the
+  check reads. A clean rerun takes about two hours and was not made. The AXI front end
+  was taken to the floorplan only, and the share array, the exchange and the smaller
+  units were not laid out. Hold is not checked on the paths between the receive clocks
+  and the core clock.
+- The gate-level netlist was synthesized from the RTL before this release's changes to
+  the fault policy, registers, scrubber and AXI front end. The gate-level tests run in
+  Icarus on a testbench of their own, because Verilator did not finish elaborating four
+  netlists.
+- The decoder proofs with two or more erasures and with double errors did not finish
+  within six minutes. These cases are covered by the codec testbench.
 - A link cannot tell a replayed or dropped flit with a good CRC from data, so a PHY
   that repeats or skips flits shifts that link's slots until the next marker. The
   decoders correct the shifted shares, but a frame of them is enough for the peers to
-  accuse and exclude the sender. The PHY model does this when its delay is changed under
-  traffic, so the skew tests set their delays before power-up.
-- Timing is known only at the floorplan stage with ideal clocks and no wires, where
-  the worst setup path (ARLEN to ARREADY, a combinational input-to-output path within
-  the 20% of the period that the port budgets leave) has 20.2 ps of slack. Placement
-  will very likely make it negative. A lasting fix needs a registered ARREADY, which
-  changes the AR timing. Direct register outputs show up to -61 ps of hold slack
-  against the 5% output hold budget, which the flow's hold repair after clock-tree
-  synthesis is expected to fix. Not run: `make pnr`, timing after placement and
-  routing, the gate-level simulation from X, and coverage.
+  accuse and exclude the sender. The skew tests therefore set their PHY delays before
+  power-up.
 - The payload scrambler is an additive key that depends on the slot, so a payload
   stream equal to the key itself would look like regular payloads again and could
   hold a false lock while a link relocks.
-- `formal-frame` proves the skew bound on a frame-by-frame abstraction of the slack
-  logic, and the locked rule (frame length, slack decision, held codes) by induction on
-  the frame clock RTL of one channel against a free environment. No proof holds three
-  RTL instances, and the marker arrival delay of 17 cycles is measured, not proved.
-- Bounded proofs: `formal-axi` at depth 35 (its "on time" half covers bursts accepted
-  in the first three slots after reset, and the restart flush is tied off there),
-  `formal-share` at 12, `formal-scrub` at 14 with a 3-slot result latency and 2^2
-  words, `formal-regs` at 24. `formal-scx` (agreement and validity of the vote at 4-bit
-  payloads) and `formal-fault` (agreed state independent of local errors, at 512-cycle
-  frames and 2^8 words) are unbounded. The codec proof task `free` does not finish
-  within 20 minutes and is kept as `make formal-codec-free` outside `formal`; the codec
-  proofs cover codeword 0 with the other three tied to zero. The schedule's per-frame
-  counts are checked in simulation only.
-- A late joiner adopts no running rebuild pass, and it does not adopt the command
-  watchdog count, so a majority command in progress can execute later in the joiner
-  than in the others. Lost scrub write-backs (queue full) are not reported.
+- A lost write-back delays the scrub of its word to the next pass, so the scrub bound
+  can be missed under a long write storm on one bank. The agreed `WB_LOST` counts show
+  it. A rebuild write-back lost after the pass's last read, while its queue drains, can
+  miss the health word of the frame that decides the pass. A channel out of a core
+  reset shows `WB_LOST` as zero until it has received a whole four-frame group.
+- A late joiner recognises the counted command by its 8-bit sequence tag, so software
+  must give every new command a new tag.
+- PREADY no longer depends on PSEL and PENABLE in the response cycle. A master that
+  drops PSEL before PREADY, against the APB protocol, sees PREADY although its write is
+  not applied.
+- The credit check asks for room for 16 beats whatever the burst, so under RREADY
+  backpressure a short burst can wait where an exact check would accept it.
 - A faulty channel together with a fault-free channel held in reset can dissolve a
   synchronized group, which then restarts after the last reset release (outside the
   single-fault hypothesis). While one channel is excluded or being rebuilt, a second
   fault is detected but not always masked.
-- The top-level skew cases approximate frame skew with PHY delays. Narrow transfers are
-  tested in `test-axi` but not at the top level. Top-level tests run at 2^12 words.
-- CI takes longer than the half hour aimed at.
+- The top-level skew cases approximate frame skew with PHY delays. Top-level tests run
+  at 2^12 words. Verilator places no line coverage points on continuous assignments, so
+  they count only through their conditional operators, and toggle coverage is not
+  collected.
+- A restart withdraws a processor write that the share write queue has refused, as the
+  flush of partly received bursts requires, but the share array's rule that a refused
+  write is presented again has no restart exception. A restart during a write storm on
+  one bank would therefore fire the share checker's `a_write_held` assertion. No test
+  reaches this case.
