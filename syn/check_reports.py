@@ -9,7 +9,7 @@ import sys
 from pathlib import Path
 
 SYNTH_CLOCKS = ["core_clk", "rx_clk0", "rx_clk1", "rx_clk2"]
-DESIGN_CLOCKS = {"ldr_top": SYNTH_CLOCKS, "ldr_link_pnr": ["core_clk", "rx_clk0"]}
+DESIGN_CLOCKS = {"ldr_top": SYNTH_CLOCKS, "ldr_link_lint": ["core_clk", "rx_clk0"]}
 CLOCK_PORTS = re.compile(r"^(clk_i|rx_clk_i(\[\d+\])?)$")
 LAYOUT_STEPS = [
     "1_2_yosys", "2_1_floorplan", "3_3_place_gp", "3_4_place_resized", "3_5_place_dp",

@@ -10,16 +10,19 @@ LDR_HEAD := $(filter-out rtl/ldr_top.sv,$(shell grep -v '^-f' $(LDR_ROOT)/rtl/ld
 LDR_UNITS := $(shell cd $(LDR_ROOT) && cat $$(sed -n 's/^-f //p' rtl/ldr_units.f))
 LDR_FILES := $(LDR_HEAD) $(LDR_UNITS) rtl/ldr_top.sv
 
-# A unit is laid out through its flat-port top in syn/, since the flow cannot take
-# interface ports at the top.
+# A unit is laid out through the flat-port wrapper that its lint and tests already use,
+# since the flow cannot take interface ports at the top.
+LDR_WRAPPER_link := ldr_link_lint dv/link/ldr_link_lint.sv
+LDR_WRAPPER_axi := ldr_axi_wrap dv/axi/ldr_axi_wrap.sv
+LDR_WRAPPER_share := ldr_share_wrap dv/share/ldr_share_wrap.sv
 ifeq ($(LDR_UNIT),top)
 export DESIGN_NAME = ldr_top
 export VERILOG_TOP_PARAMS = WordsLog2 $(LDR_WORDS_LOG2) FrameCycles $(LDR_FRAME_CYCLES)
 # The block is mapped unit by unit, since one flat mapping of all of it takes hours.
 export SYNTH_HIERARCHICAL = 1
 else
-export DESIGN_NAME = ldr_$(LDR_UNIT)_pnr
-LDR_FILES += syn/ldr_$(LDR_UNIT)_pnr.sv
+export DESIGN_NAME = $(word 1,$(LDR_WRAPPER_$(LDR_UNIT)))
+LDR_FILES += $(word 2,$(LDR_WRAPPER_$(LDR_UNIT)))
 ifneq ($(filter share,$(LDR_UNIT)),)
 export VERILOG_TOP_PARAMS = WordsLog2 $(LDR_WORDS_LOG2)
 endif

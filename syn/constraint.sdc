@@ -11,7 +11,7 @@ if {$design eq "ldr_top"} {
   for {set l 0} {$l < 3} {incr l} {
     create_clock -name rx_clk$l -period $rx_period [get_ports "rx_clk_i\[$l\]"]
   }
-} elseif {$design eq "ldr_link_pnr"} {
+} elseif {$design eq "ldr_link_lint"} {
   set rx_count 1
   create_clock -name rx_clk0 -period $rx_period [get_ports rx_clk_i]
 } else {

@@ -5,8 +5,9 @@ The reference implementation uses the OpenROAD flow on the ASAP7 PDK with a 480 
 clock (2,083 ps) and 480 MHz receive clocks. One flow configuration (``syn/config.mk``)
 and one constraint file (``syn/constraint.sdc``) serve the whole block and every unit
 laid out on its own. The unit is chosen with ``UNIT`` (``make pnr UNIT=axi``). A unit is
-laid out through a flat-port top in ``syn/`` (``ldr_link_pnr``, ``ldr_axi_pnr``,
-``ldr_share_pnr``), because the flow cannot take interface ports at its top. The block
+laid out through the flat-port wrapper that its lint and tests already use
+(``ldr_link_lint``, ``ldr_axi_wrap``, ``ldr_share_wrap`` in ``dv/``), because the flow
+cannot take interface ports at its top. The block
 itself is mapped unit by unit (hierarchical synthesis), since one flat mapping of the
 whole block ran for over 45 minutes without finishing.
 
