@@ -74,7 +74,8 @@ clean:
 
 # SYNTHESIS AND LAYOUT
 # synth runs the flow's synthesis at full size and reports setup slack per clock on its
-# netlist. pnr lays out one unit (UNIT=link, axi, share or top) at UNIT_WORDS_LOG2.
+# netlist. pnr lays out one unit (UNIT=link, axi, share, codec, xsched, frame, scx,
+# scrub, fault, regs or top) at UNIT_WORDS_LOG2.
 FLOW_HOME ?= /opt/orfs/flow
 FLOW_CORES ?= 4
 STA ?= sta

@@ -15,6 +15,13 @@ LDR_FILES := $(LDR_HEAD) $(LDR_UNITS) rtl/ldr_top.sv
 LDR_WRAPPER_link := ldr_link_lint dv/link/ldr_link_lint.sv
 LDR_WRAPPER_axi := ldr_axi_wrap dv/axi/ldr_axi_wrap.sv
 LDR_WRAPPER_share := ldr_share_wrap dv/share/ldr_share_wrap.sv
+LDR_WRAPPER_codec := ldr_codec_lint dv/codec/ldr_codec_lint.sv
+LDR_WRAPPER_xsched := ldr_xsched_wrap dv/xsched/ldr_xsched_wrap.sv
+LDR_WRAPPER_frame := ldr_frame_lint dv/frame/ldr_frame_lint.sv
+LDR_WRAPPER_scx := ldr_scx_wrap dv/scx/ldr_scx_wrap.sv
+LDR_WRAPPER_scrub := ldr_scrub_wrap dv/scrub/ldr_scrub_wrap.sv
+LDR_WRAPPER_fault := ldr_fault_wrap dv/fault/ldr_fault_wrap.sv
+LDR_WRAPPER_regs := ldr_regs_wrap dv/regs/ldr_regs_wrap.sv
 ifeq ($(LDR_UNIT),top)
 export DESIGN_NAME = ldr_top
 export VERILOG_TOP_PARAMS = WordsLog2 $(LDR_WORDS_LOG2) FrameCycles $(LDR_FRAME_CYCLES)
