@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed against the requirements before design work started, and it was
 reviewed a second time after the first fixes. Every case below was worked through the
-plan step by step and held. The plan was then fixed as shown. Cases 17 to 26 were
+plan step by step and held. The plan was then fixed as shown. Cases 17 to 27 were
 found later, in the landed RTL and at integration, and were fixed the same way.
 
 .. list-table::
@@ -240,6 +240,17 @@ found later, in the landed RTL and at integration, and were fixed the same way.
        slack cycles.
      - test-axi ``axi_wr_backpressure``; test-top ``top_wb_lost_scrub`` and
        ``top_wb_lost_rebuild``
+   * - 27
+     - A PHY sends one flit twice or skips one, with a good CRC. The receiver counts
+       every later flit of the frame one slot off, so that link delivers shifted shares
+       until the next marker. The decoders correct them, but a frame of them is enough
+       for the peers to accuse and exclude the sender.
+     - major
+     - A data flit's CRC coset follows its transmit slot modulo 4, and a framed receiver
+       takes data only with the coset of the slot it counts. Slipped flits become
+       erasures and CRC errors, and the next marker realigns the link. The flit format,
+       delineation, control flits and read latency are unchanged.
+     - test-link ``slip``, which fails without the check
 
 During a rebuild one channel is erased, so a further arbitrary fault is detected but
 cannot always be masked. This is outside the single-fault hypothesis, and the design

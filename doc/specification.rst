@@ -149,11 +149,31 @@ Link flits
 
 A flit is 40 bits: the payload in bits 39..8 and a CRC in bits 7..0. The CRC is CRC-8
 with polynomial x^8 + x^2 + x + 1 (0x07), zero initial value, computed over the payload
-as sent from bit 31 down to bit 0, then exclusive-ORed with a coset constant: 0xA5 for
-data flits and 0x5A for control flits. The code has Hamming distance 4 over the 40 bits,
-and the difference of the two constants is not the syndrome of any single-bit error,
-so a single-bit error never turns one class into the other. An all-zero or all-one
-line passes neither check. ``ldr_pkg::make_flit`` builds a flit from the payload as sent.
+as sent from bit 31 down to bit 0, then exclusive-ORed with a coset constant. Control
+flits use 0x5A. A data flit uses the constant of its transmit slot modulo 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flit
+     - coset constant
+   * - control
+     - 0x5A
+   * - data, slot mod 4 = 0
+     - 0xA5
+   * - data, slot mod 4 = 1
+     - 0x71
+   * - data, slot mod 4 = 2
+     - 0x28
+   * - data, slot mod 4 = 3
+     - 0x90
+
+The code has Hamming distance 4 over the 40 bits. The polynomial has the factor x + 1,
+so a single-bit error has a syndrome of odd weight, while every constant has even
+weight. A single-bit error therefore never turns a flit of one coset into a flit of
+another, neither data into control nor one data slot into another. An all-zero or
+all-one line passes no check. ``ldr_pkg::make_flit`` builds a flit from the payload as
+sent and, for a data flit, the low two bits of its slot.
 
 Data payloads are scrambled so that the line looks random whatever the shares are. The
 share of transmit slot ``s`` is sent exclusive-ORed with the key word ``K(s mod 256)``.
@@ -165,6 +185,8 @@ key restarts at every multiple of 256 slots, where a marker or beacon can frame 
 receiver. Because the CRC covers the payload as sent, delineation and the class check
 need no key, and the class separation above holds on the line unchanged. The scrambler
 is additive, so a line bit error flips exactly one bit of the descrambled share.
+Delineation takes a data flit of any of the four data cosets, because a receiver that
+has not yet seen a marker does not know the slot.
 
 A control flit's payload is, from bit 31 down: kind (4 bits), frame number (16),
 sender state (4) and sub-frame index (8). Marker, slack and beacon flits are not
@@ -197,6 +219,36 @@ that is not locked sends a beacon in place of the flit of every 256th cycle, so 
 slots carry no share either.
 The PHY delivers 40-bit words with an unknown but fixed bit rotation, and the receiver
 finds the flit boundary by CRC delineation.
+
+A framed receiver accepts a data flit only with the coset of the slot that the flit
+takes. A PHY that sends a flit twice or skips one, with a good CRC, moves every later
+flit of the frame by one slot, and each of them fails this check. The receiver stays
+aligned, but it treats each such flit as a failed flit, so the slot is an erasure and
+the link reports a CRC error. The slip lasts until the next marker or beacon restarts
+the slot count. A slip therefore costs the rest of the frame on that link and never
+delivers one slot's share as another's. For a slip that starts at transmit slot ``t``
+of a frame, with ``F = FrameCycles - 2`` its last slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - PHY fault
+     - erased slots
+     - CRC errors
+     - missing flits
+   * - flit of slot ``t`` sent twice
+     - ``t+1`` to ``F``
+     - ``F - t + 1``
+     - 0
+   * - flit of slot ``t`` skipped
+     - ``t`` to ``F``
+     - ``F - t``
+     - 1 (slot ``F``)
+
+After a repeat the sender's last data flit lands in the frame tail and fails there too,
+which gives the extra CRC error. After a skip the last slot is never written and is
+released as missing. The errors count towards accusation like any other link error. A
+net slip by a multiple of four flits is not detected.
 
 A corrupted control flit costs only that flit. After the last slot of a frame only slack
 and the marker can follow, so the receiver keeps counting through a single failed flit

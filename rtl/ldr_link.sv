@@ -60,7 +60,7 @@ module ldr_link
     if (!rst_ni || quiet_q != '0) begin
       tx_data_q <= '0;
     end else if (tbase.tx_ctrl == CtrlNone) begin
-      tx_data_q <= make_flit(tx.payload ^ tx_key, 1'b0);
+      tx_data_q <= make_flit(tx.payload ^ tx_key, 1'b0, tbase.slot[SlotCosetW-1:0]);
     end else if (tbase.tx_ctrl == CtrlIdle) begin
       tx_data_q <= make_flit(tx_idle_payload, 1'b1);
     end else begin

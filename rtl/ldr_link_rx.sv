@@ -28,53 +28,63 @@ module ldr_link_rx
   localparam logic [SlotW-1:0] LastSlot = SlotW'(FrameCycles - 2);
 
   // ALIGNER STATE
-  align_state_e                 state_q;
-  logic         [  OffsetW-1:0] offset_q;
-  logic         [   CountW-1:0] count_q;
-  logic         [    FlitW-1:0] prev_word_q;
-  logic                         prev_valid_q;
+  align_state_e                  state_q;
+  logic         [   OffsetW-1:0] offset_q;
+  logic         [    CountW-1:0] count_q;
+  logic         [     FlitW-1:0] prev_word_q;
+  logic                          prev_valid_q;
 
   // ALIGNED FLIT
-  logic         [ PayloadW-1:0] flit_q;
-  logic                         flit_data_q;
-  logic                         flit_ctrl_q;
-  logic                         flit_valid_q;
-  logic                         flit_sync_q;
+  logic         [  PayloadW-1:0] flit_q;
+  logic         [SlotCosets-1:0] flit_cosets_q;  // data cosets the CRC matched
+  logic                          flit_ctrl_q;
+  logic                          flit_valid_q;
+  logic                          flit_sync_q;
 
   // FRAMING STATE
-  logic                         framed_q;
-  logic         [TagFrameW-1:0] frame_q;
-  logic         [    SlotW-1:0] slot_q;
-  logic         [     PosW-1:0] pos_q;
-  logic                         toggle_q;
-  marker_hold_t                 hold_q;
-  logic         [CrcCountW-1:0] crc_count_q;
+  logic                          framed_q;
+  logic         [ TagFrameW-1:0] frame_q;
+  logic         [     SlotW-1:0] slot_q;
+  logic         [      PosW-1:0] pos_q;
+  logic                          toggle_q;
+  marker_hold_t                  hold_q;
+  logic         [ CrcCountW-1:0] crc_count_q;
 
   // DELINEATION
   // Control flits that no sender can produce count as failures: unknown kinds, a marker or
   // beacon too soon after the last one, and a run of slack longer than any slack period.
-  logic         [  2*FlitW-1:0] pair;
-  logic         [    FlitW-1:0] window;
-  logic         [     CrcW-1:0] crc;
-  logic                         window_data;
-  logic                         window_crc_ctrl;
-  logic                         window_ctrl;
-  ctrl_kind_e                   window_kind;
-  logic                         window_mark;
-  logic                         window_slack;
-  logic                         gap_ok;
-  logic         [     GapW-1:0] gap_q;
-  logic         [SlackRunW-1:0] slack_run_q;
-  logic                         word_valid;
-  logic                         window_good;
-  logic         [  OffsetW-1:0] offset_slip;
+  logic         [   2*FlitW-1:0] pair;
+  logic         [     FlitW-1:0] window;
+  logic         [      CrcW-1:0] crc;
+  logic         [      CrcW-1:0] syndrome;
+  logic         [SlotCosets-1:0] window_cosets;
+  logic                          window_data;
+  logic                          window_crc_ctrl;
+  logic                          window_ctrl;
+  ctrl_kind_e                    window_kind;
+  logic                          window_mark;
+  logic                          window_slack;
+  logic                          gap_ok;
+  logic         [      GapW-1:0] gap_q;
+  logic         [ SlackRunW-1:0] slack_run_q;
+  logic                          word_valid;
+  logic                          window_good;
+  logic         [   OffsetW-1:0] offset_slip;
 
   assign pair = {prev_word_q, rx_data_i};
   assign window = FlitW'(pair >> offset_q);
   assign crc = crc8(window[FlitW-1-:PayloadW]);
-  assign window_data = window[CrcW-1:0] == (crc ^ CrcCosetData);
+  assign syndrome = window[CrcW-1:0] ^ crc;
+
+  // Alignment takes a data flit of any slot, since the slot is not known before the first
+  // marker. The slot check waits for the second stage.
+  for (genvar i = 0; i < SlotCosets; i++) begin : g_coset
+    assign window_cosets[i] = syndrome == CrcCosetData[i];
+  end
+
+  assign window_data = |window_cosets;
   assign window_kind = ctrl_kind_e'(window[FlitW-1-:$bits(ctrl_kind_e)]);
-  assign window_crc_ctrl = window[CrcW-1:0] == (crc ^ CrcCosetCtrl);
+  assign window_crc_ctrl = syndrome == CrcCosetCtrl;
   assign window_mark = window_crc_ctrl & (window_kind == CtrlMarker || window_kind == CtrlBeacon);
   assign window_slack = window_crc_ctrl & (window_kind == CtrlSlack);
   assign gap_ok = gap_q == GapW'(MarkerGap);
@@ -87,18 +97,18 @@ module ldr_link_rx
 
   always_ff @(posedge rx_clk_i) begin
     if (!rx_rst_ni) begin
-      state_q      <= AlignHunt;
-      offset_q     <= '0;
-      count_q      <= '0;
-      prev_word_q  <= '0;
-      prev_valid_q <= 1'b0;
-      flit_q       <= '0;
-      flit_data_q  <= 1'b0;
-      flit_ctrl_q  <= 1'b0;
-      flit_valid_q <= 1'b0;
-      flit_sync_q  <= 1'b0;
-      gap_q        <= '0;
-      slack_run_q  <= '0;
+      state_q       <= AlignHunt;
+      offset_q      <= '0;
+      count_q       <= '0;
+      prev_word_q   <= '0;
+      prev_valid_q  <= 1'b0;
+      flit_q        <= '0;
+      flit_cosets_q <= '0;
+      flit_ctrl_q   <= 1'b0;
+      flit_valid_q  <= 1'b0;
+      flit_sync_q   <= 1'b0;
+      gap_q         <= '0;
+      slack_run_q   <= '0;
     end else begin
       if (window_mark && gap_ok) begin
         gap_q <= '0;
@@ -111,13 +121,13 @@ module ldr_link_rx
         slack_run_q <= slack_run_q + 1'b1;
       end
 
-      prev_word_q  <= rx_data_i;
-      prev_valid_q <= rx_valid_i;
-      flit_q       <= window[FlitW-1-:PayloadW];
-      flit_data_q  <= window_data;
-      flit_ctrl_q  <= window_ctrl;
-      flit_valid_q <= word_valid;
-      flit_sync_q  <= state_q == AlignSync;
+      prev_word_q   <= rx_data_i;
+      prev_valid_q  <= rx_valid_i;
+      flit_q        <= window[FlitW-1-:PayloadW];
+      flit_cosets_q <= window_cosets;
+      flit_ctrl_q   <= window_ctrl;
+      flit_valid_q  <= word_valid;
+      flit_sync_q   <= state_q == AlignSync;
 
       unique case (state_q)
         AlignHunt: begin
@@ -160,28 +170,37 @@ module ldr_link_rx
   end
 
   // FLIT CLASSES
-  ctrl_payload_t                ctrl;
-  logic                         good_data;
-  logic                         good_ctrl;
-  logic                         failed;
-  logic                         crc_failed;
-  logic                         sync_flit;
-  logic                         slack_flit;
-  logic                         in_tail;
-  logic                         park;
-  logic                         infer;
-  logic                         slot_flit;
-  logic          [    PosW-1:0] pos_new;
-  logic          [    PosW-1:0] pos_ahead;
-  logic                         guard_ok;
-  logic          [   SlotW-1:0] slot_new;
-  logic          [PayloadW-1:0] key;
-  logic          [PayloadW-1:0] key_q;
-  logic                         parked_q;
-  logic          [    PosW-1:0] parked_pos_q;
+  ctrl_payload_t                  ctrl;
+  logic          [SlotCosetW-1:0] coset_expected;
+  logic                           in_slot;
+  logic                           good_data;
+  logic                           good_ctrl;
+  logic                           failed;
+  logic                           crc_failed;
+  logic                           sync_flit;
+  logic                           slack_flit;
+  logic                           in_tail;
+  logic                           park;
+  logic                           infer;
+  logic                           slot_flit;
+  logic          [      PosW-1:0] pos_new;
+  logic          [      PosW-1:0] pos_ahead;
+  logic                           guard_ok;
+  logic          [     SlotW-1:0] slot_new;
+  logic          [  PayloadW-1:0] key;
+  logic          [  PayloadW-1:0] key_q;
+  logic                           parked_q;
+  logic          [      PosW-1:0] parked_pos_q;
 
   assign ctrl = ctrl_payload_t'(flit_q);
-  assign good_data = flit_sync_q & flit_valid_q & flit_data_q;
+
+  // SLOT CHECK
+  // A data flit must carry the coset of the slot it takes. After a flit that the PHY
+  // repeated or dropped, every data flit up to the next marker fails here, so those slots
+  // are erased and counted as failed flits instead of holding another slot's share.
+  assign coset_expected = parked_q ? SlotCosetW'(1) : slot_q[SlotCosetW-1:0] + 1'b1;
+  assign in_slot = ~framed_q | flit_cosets_q[coset_expected];
+  assign good_data = flit_sync_q & flit_valid_q & in_slot & (|flit_cosets_q);
   assign good_ctrl = flit_sync_q & flit_valid_q & flit_ctrl_q;
   assign failed = flit_sync_q & ~good_data & ~good_ctrl;
   assign crc_failed = failed & flit_valid_q;

@@ -66,8 +66,14 @@ package ldr_pkg;
   localparam int unsigned PayloadW = 32;
   localparam int unsigned CrcW = 8;
   localparam logic [CrcW-1:0] CrcPoly = 8'h07;  // x^8 + x^2 + x + 1, zero initial value
-  localparam logic [CrcW-1:0] CrcCosetData = 8'hA5;
   localparam logic [CrcW-1:0] CrcCosetCtrl = 8'h5A;
+
+  // A data flit's coset follows its slot, so a flit that a PHY repeats or drops fails the
+  // check in the slot it lands on. Every constant has even weight and a single-bit error
+  // has an odd syndrome, so no single-bit error moves a flit from one coset to another.
+  localparam int unsigned SlotCosets = 4;
+  localparam int unsigned SlotCosetW = $clog2(SlotCosets);
+  localparam logic [SlotCosets-1:0][CrcW-1:0] CrcCosetData = {8'h90, 8'h28, 8'h71, 8'hA5};
 
   typedef enum logic [3:0] {
     CtrlNone   = 4'd0,
@@ -98,11 +104,25 @@ package ldr_pkg;
     return crc;
   endfunction
 
+  // slot_low is the transmit slot mod SlotCosets, used for data flits only
   function automatic logic [FlitW-1:0] make_flit(input logic [PayloadW-1:0] payload,
-                                                  input logic is_ctrl);
+                                                  input logic is_ctrl,
+                                                  input logic [SlotCosetW-1:0] slot_low = '0);
     logic [CrcW-1:0] coset;
-    coset = is_ctrl ? CrcCosetCtrl : CrcCosetData;
+    coset = is_ctrl ? CrcCosetCtrl : CrcCosetData[slot_low];
     return {payload, crc8(payload) ^ coset};
+  endfunction
+
+  // data flit of any slot, for monitors that do not count slots
+  function automatic logic is_data_flit(input logic [FlitW-1:0] flit);
+    logic [CrcW-1:0] syndrome;
+    logic            found;
+    syndrome = flit[CrcW-1:0] ^ crc8(flit[FlitW-1-:PayloadW]);
+    found = 1'b0;
+    for (int i = 0; i < SlotCosets; i++) begin
+      found |= syndrome == CrcCosetData[i];
+    end
+    return found;
   endfunction
 
   // DECODER STATUS

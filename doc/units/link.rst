@@ -43,7 +43,8 @@ Transmit
 
 ``tx_data_o`` is a register. At the end of every core cycle it loads one of:
 
-* ``make_flit(tx.payload ^ key, 0)`` when ``tbase.tx_ctrl`` is ``CtrlNone``;
+* ``make_flit(tx.payload ^ key, 0, slot)`` when ``tbase.tx_ctrl`` is ``CtrlNone``, with
+  the low two bits of ``tbase.slot`` choosing the data coset;
 * ``make_flit({CtrlIdle, key[27:0]}, 1)`` for an idle flit;
 * otherwise a control flit whose payload is ``{tbase.tx_ctrl, tbase.frame,
   tbase.tx_state, tbase.tx_subframe}``.
@@ -65,20 +66,23 @@ Receive alignment
 The PHY delivers 40-bit words that are the serial stream cut at an unknown bit offset.
 The receiver keeps the previous word and takes a 40-bit window out of the 80-bit pair
 at its current offset, so a flit is complete in the cycle its last bits arrive. The
-window's CRC is checked against both cosets in that same cycle, straight from
-``rx_data_i``, and the result is registered. We added no input register in front of
+window's syndrome is compared with the control coset and the four data cosets in that
+same cycle, straight from ``rx_data_i``, and the five results are registered. We added no input register in front of
 the shift, because the read budget has no cycle for it.
 
-A window is good when it passes the data check, or passes the control check with a
-kind a sender can produce. Three control cases count as failures even with a correct
+A window is good when it passes the check of any data coset, or passes the control
+check with a kind a sender can produce. The aligner does not know the slot, so the slot
+check is left to slot counting. Three control cases count as failures even with a correct
 CRC: an unknown kind, a marker or beacon fewer than ``MarkerGap`` cycles after the last
 one, and a third slack flit in a row.
 
 The scrambler makes the line independent of the shares. Without it a regular payload
-stream (all zero after a core reset, constant or counting) passes a check at some wrong
-offset often enough to hold the aligner in sync there. With it a window at a wrong offset
-passes about once in 128 flits, at no fixed spacing, so a false presync is rare and a
-false sync is lost within a few flits.
+stream (all zero after a core reset, constant or counting) could pass a check at some
+wrong offset often enough to hold the aligner in sync there. With it a window at a wrong
+offset passes one of the five checks about once in 51 flits, at no fixed spacing, so a
+false presync is rare and a false sync is lost within a few flits. The data cosets also
+change from slot to slot, so even a line whose payloads repeat is no longer periodic in
+the flit.
 
 .. list-table:: Delineation
    :header-rows: 1
@@ -112,6 +116,9 @@ In sync, every flit goes through a second receive stage:
   its data flag clear, and its CRC failure is counted. A data flit is written
   descrambled, with the key of its slot, which the receive side steps along with the
   slot count and restarts at each marker, beacon and multiple of 256.
+* Once framed, a data flit counts as data only if its coset is that of the slot it
+  takes, the slot count plus one modulo 4 (slot 1 after a parked flit). Otherwise it is
+  a failed flit like any other.
 * Slack and idle flits hold no slot.
 
 Before the first marker after alignment the link is not framed and writes nothing.
@@ -129,6 +136,24 @@ Once the slot count reaches ``FrameCycles - 2``, only slack and a marker can fol
 A lost marker, slack flit or beacon therefore costs that flit only. A beacon inside a
 frame (slot 256, 512 and so on) takes its slot like any flit, so losing it costs that
 slot.
+
+Slipped flits
+-------------
+
+A PHY that repeats or skips a flit with a good CRC leaves the aligner in sync, but every
+later data flit of the frame then carries the coset of a neighbouring slot. Slot
+counting fails each of them, so its slot is written with the data flag clear and one
+``crc_error`` pulse follows, as for a bit error. The frame tail handles the end of the
+frame as usual. After a repeat the sender's last data flit arrives in the tail, fails,
+is parked and is then taken as slack. After a skip the last slot is never written, so
+its release finds a stale tag and reports it missing. The next marker restarts the slot
+count and the link is clean again. The counts per slip are given in the specification,
+section "Link flits".
+
+The check needs no extra stage. The first stage registers four coset matches instead of
+one, and the second stage selects one of them with the low two bits of the slot count.
+Neither the release nor the core side changes, so the read latency is that of the
+timing budget below.
 
 Every framed flit that holds a slot also takes the next *position*, a free-running
 8-bit count on the receive side. The buffer address is the low six bits of the
@@ -340,9 +365,21 @@ flit. Data change 5 ps after the recovered edge.
      - XOR into the payload of the next data flit and rebuild its CRC, as a faulty sender
    * - ``set_extra_delay(cycles)``
      - whole cycles added to the latency, for a late or two-faced sender
+   * - ``repeat_flit()``
+     - the next data flit to enter the line is sent twice, and the line stays one flit
+       later
+   * - ``drop_flit()``
+     - the next data flit to enter the line is skipped, and the line stays one flit
+       earlier
+
+``set_extra_delay`` moves the 40-bit words, not the flits, so a change in traffic
+breaks the flit at the seam unless the rotation is 0, and it lands on whatever flit is
+passing. ``repeat_flit`` and ``drop_flit`` act on a whole data flit with its CRC
+intact. Both keep the extra delay and add their own offset (``slip``), and they count in
+``repeats_done`` and ``drops_done``.
 
 ``last_fault_flit``, ``flips_done`` and ``tampers_done`` let a testbench find the flit a
-fault landed on. The model declares its own time unit and the RTL declares none, so a
+fault landed on. ``last_fault_flit`` also holds the repeated or skipped flit. The model declares its own time unit and the RTL declares none, so a
 testbench that compiles both must set a default time scale (Verilator
 ``--timescale 1ps/1fs`` or ``-Wno-TIMESCALEMOD``).
 
@@ -396,6 +433,14 @@ register state (``+verilator+rand+reset+2``) with fixed seeds and assertions on.
        offsets. Every entry into sync must be at the PHY rotation, no marker arrival may
        be false, and every slot must be released after each relock. Without the
        scrambler a counting payload holds a false lock
+   * - ``slip``
+     - 8 repeated and 8 skipped data flits, alternating between the nodes, each at a
+       random slot from 40 to 441. The receiver must erase exactly the slots listed in
+       the specification, give exactly that many ``crc_error`` and ``missing`` pulses,
+       release no slot with another slot's data, keep one marker arrival per frame and
+       release the next frame in full. The other direction must stay clean. The run
+       fails with the slot check removed, because slipped shares are then released
+       with ``rd_ok``
    * - ``make formal-link``
      - unbounded proof (abc pdr) on the receive half: positions step by at most one, a
        write goes to the next position and respects the guard, the written count and
@@ -423,8 +468,13 @@ above.
 Known weaknesses
 ----------------
 
-* A payload stream built from the key sequence itself would defeat the scrambler. Shares
-  and fillers are not such a stream.
+* A net slip of four flits, or a multiple of four, passes the slot check.
+* A slip costs the rest of its frame on that link, and each slipped flit counts towards
+  accusing the sender.
+* The scrambler alone can be cancelled by a payload stream equal to the key sequence,
+  but the line then still carries the slot cosets, which keep it from being regular. A
+  stream built to satisfy the check at one wrong offset could still hold a false lock.
+  Shares and fillers are not such a stream.
 * A link whose marker was inferred is missing for the frame clock for one frame.
 * Two failed flits at the end of one frame still cost the link that frame.
 * Clearing the bases on a written-count jump is a second line of defence. The refused

@@ -31,6 +31,11 @@ module ldr_phy_model
   int unsigned flips_done = 0;
   int unsigned tampers_done = 0;
   logic [FlitW-1:0] last_fault_flit = '0;  // flit as sent, before the last flip or tamper
+  int slip = 0;  // flits the line is behind after repeats and drops
+  bit repeat_pending = 1'b0;
+  bit drop_pending = 1'b0;
+  int unsigned repeats_done = 0;
+  int unsigned drops_done = 0;
 
   initial begin
     rx_clk_o   = 1'b0;
@@ -74,9 +79,15 @@ module ldr_phy_model
     extra_delay = cycles;
   endtask
 
-  function automatic bit is_data_flit(input logic [FlitW-1:0] flit);
-    return flit == make_flit(flit[FlitW-1-:PayloadW], 1'b0);
-  endfunction
+  // The next data flit to enter the line is sent twice, or skipped, with its CRC intact.
+  // The line then stays one flit later or earlier.
+  task automatic repeat_flit();
+    repeat_pending = 1'b1;
+  endtask
+
+  task automatic drop_flit();
+    drop_pending = 1'b1;
+  endtask
 
   // RECOVERED CLOCK
   always @(tx_clk_i) begin
@@ -98,7 +109,7 @@ module ldr_phy_model
     end
     history[0] = tx_data_i;
 
-    current = Latency - 1 + extra_delay;
+    current = 32'(int'(Latency) - 1 + int'(extra_delay) + slip);
     next = current - 1;
 
     // faults enter with the flit that starts to appear on the line
@@ -110,10 +121,25 @@ module ldr_phy_model
     end
     if (tamper_pending && is_data_flit(history[next])) begin
       last_fault_flit = history[next];
-      history[next] = make_flit(history[next][FlitW-1-:PayloadW] ^ tamper_mask, 1'b0);
+      history[next] ^= {tamper_mask, crc8(tamper_mask)};
       tamper_pending = 1'b0;
       tamper_mask = '0;
       tampers_done++;
+    end
+
+    // repeat and drop
+    if (repeat_pending && is_data_flit(history[current])) begin
+      last_fault_flit = history[current];
+      next = current;
+      slip++;
+      repeat_pending = 1'b0;
+      repeats_done++;
+    end else if (drop_pending && is_data_flit(history[next])) begin
+      last_fault_flit = history[next];
+      next = current - 2;
+      slip--;
+      drop_pending = 1'b0;
+      drops_done++;
     end
 
     pair  = {history[current], history[next]};

@@ -156,7 +156,7 @@ module ldr_link_tb;
     int unsigned frame_now;
     longint unsigned key;
 
-    if (flit != make_flit(flit[FlitW-1-:PayloadW], 1'b0)) begin
+    if (!is_data_flit(flit)) begin
       $fatal(1, "fault landed on a flit that is not a data flit: %h", flit);
     end
     frame_now = (node == 0) ? u_node0.frame : u_node1.frame;
@@ -786,6 +786,96 @@ module ldr_link_tb;
     $display("RESULT %0d long slack runs, %0d failed flits, no slot erased", 8, expected);
   endtask
 
+  // SLIP SCENARIO
+  // The PHY sends one data flit twice or skips one, with its CRC intact, so the receiver
+  // counts the flits after it one slot off until the next marker. Those slots must all be
+  // erased, each failed flit must give one crc_error pulse, and the next frame must be
+  // released in full. A repeat also fails the sender's last flit, which lands in the
+  // frame tail, and a drop leaves the last slot unwritten, so it is missing.
+  task automatic slip_one(input int unsigned node, input bit repeat_it);
+    int unsigned peer;
+    int unsigned target;
+    int unsigned done_count;
+    int unsigned frame_before;
+    int unsigned arrivals_before;
+    int unsigned frames;
+    int unsigned arrivals;
+    int unsigned first;
+    int unsigned erased;
+    int unsigned pulses;
+    int unsigned missing;
+    longint unsigned key;
+    logic [FlitW-1:0] flit;
+
+    peer   = 1 - node;
+    target = $urandom_range(FrameSlots - 70, 40);
+    do wait_cycles(node, 1); while (((node == 0) ? u_node0.slot : u_node1.slot) != target);
+    clear_counts();
+    frame_before = (node == 0) ? u_node0.frame : u_node1.frame;
+    arrivals_before = (peer == 0) ? u_node0.arrive_count : u_node1.arrive_count;
+
+    if (node == 0) begin
+      done_count = repeat_it ? u_phy0.repeats_done : u_phy0.drops_done;
+      if (repeat_it) u_phy0.repeat_flit();
+      else u_phy0.drop_flit();
+      wait ((repeat_it ? u_phy0.repeats_done : u_phy0.drops_done) != done_count);
+      flit = u_phy0.last_fault_flit;
+    end else begin
+      done_count = repeat_it ? u_phy1.repeats_done : u_phy1.drops_done;
+      if (repeat_it) u_phy1.repeat_flit();
+      else u_phy1.drop_flit();
+      wait ((repeat_it ? u_phy1.repeats_done : u_phy1.drops_done) != done_count);
+      flit = u_phy1.last_fault_flit;
+    end
+
+    // erased slots, from the first one off to the last slot of the frame
+    key = flit_key(node, flit);
+    first = repeat_it ? 32'(key) + 1 : 32'(key);
+    erased = FrameSlots - first;
+    pulses = repeat_it ? erased + 1 : erased - 1;
+    missing = repeat_it ? 0 : 1;
+    for (int unsigned slot = first; slot < FrameSlots; slot++) begin
+      crc_fail[slot_key(node, 32'(key[47:32]), slot)] = 1'b1;
+    end
+
+    wait_frames(2);
+    wait_mid_frame(node);
+    frames   = ((node == 0) ? u_node0.frame : u_node1.frame) - frame_before;
+    arrivals = ((peer == 0) ? u_node0.arrive_count : u_node1.arrive_count) - arrivals_before;
+    $display("%s of node %0d slot %0d: node %0d erased %0d, crc pulses %0d, missing %0d",
+             repeat_it ? "repeat" : "drop", node, 32'(key), peer, released_bad[peer],
+             crc_pulses[peer], missing_pulses[peer]);
+
+    if (crc_fail_seen[peer] != erased || released_bad[peer] != erased) begin
+      $fatal(1, "node %0d erased %0d slots, %0d of them slipped, expected %0d", peer,
+             released_bad[peer], crc_fail_seen[peer], erased);
+    end
+    if (crc_pulses[peer] != pulses || missing_pulses[peer] != missing) begin
+      $fatal(1, "node %0d: %0d crc_error and %0d missing pulses, expected %0d and %0d", peer,
+             crc_pulses[peer], missing_pulses[peer], pulses, missing);
+    end
+    if (released_bad[node] != 0 || crc_pulses[node] != 0 || released_ok[peer] == 0) begin
+      $fatal(1, "slip disturbed the other direction or released nothing");
+    end
+    if (arrivals != frames) begin
+      $fatal(1, "node %0d: %0d marker arrivals over %0d frames", peer, arrivals, frames);
+    end
+  endtask
+
+  task automatic run_slip();
+    start(100.0, -100.0, 0.43, 0);
+    wait_frames(RecoverFrames);
+    set_strict(1'b0);
+    for (int k = 0; k < 16; k++) begin
+      slip_one(k % 2, k % 4 < 2);
+    end
+    if (u_phy0.slip != 0 || u_phy1.slip != 0) $fatal(1, "PHY slips do not add up");
+    if (u_node0.arrive_bad_fields + u_node1.arrive_bad_fields != 0) begin
+      $fatal(1, "marker arrivals with wrong fields around a slip");
+    end
+    $display("RESULT %0d repeated and %0d dropped flits, all slipped slots erased", 8, 8);
+  endtask
+
   int unsigned check_slots[6] = '{0, 1, 2, 255, 256, 4093};
 
   initial begin
@@ -815,6 +905,7 @@ module ldr_link_tb;
       "control_loss": run_control_loss();
       "payloads": run_payloads();
       "slack_run": run_slack_run();
+      "slip": run_slip();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 

@@ -71,7 +71,7 @@ package ldr_link_tb_pkg;
   // line flit of a data slot
   function automatic logic [FlitW-1:0] data_flit(input logic [PayloadW-1:0] payload,
                                                  input int unsigned slot);
-    return make_flit(payload ^ key_of(slot), 1'b0);
+    return make_flit(payload ^ key_of(slot), 1'b0, SlotCosetW'(slot));
   endfunction
 
   // skew target of node 1 against node 0, in cycles (positive: node 1 later)

@@ -18,6 +18,7 @@ $(LINK_BUILD)/Vldr_link_tb: $(LINK_TB) rtl/ldr_link.f $(shell sed 's/^-f //' rtl
 		|| (cat $(LINK_BUILD)/build.log; exit 1)
 
 test-link: $(LINK_BUILD)/Vldr_link_tb
+	python3 dv/link/flit_cosets.py
 	$(LINK_RUN) +verilator+seed+11 +scenario=traffic $(call COV_FILE,$(LINK_BUILD)/traffic.dat)
 	$(LINK_RUN) +verilator+seed+12 +scenario=latency $(call COV_FILE,$(LINK_BUILD)/latency.dat)
 	$(LINK_RUN) +verilator+seed+13 +scenario=margin_ahead $(call COV_FILE,$(LINK_BUILD)/margin_ahead.dat)
@@ -27,6 +28,7 @@ test-link: $(LINK_BUILD)/Vldr_link_tb
 	$(LINK_RUN) +verilator+seed+17 +scenario=short_reset $(call COV_FILE,$(LINK_BUILD)/short_reset.dat)
 	$(LINK_RUN) +verilator+seed+18 +scenario=payloads $(call COV_FILE,$(LINK_BUILD)/payloads.dat)
 	$(LINK_RUN) +verilator+seed+19 +scenario=slack_run $(call COV_FILE,$(LINK_BUILD)/slack_run.dat)
+	$(LINK_RUN) +verilator+seed+20 +scenario=slip $(call COV_FILE,$(LINK_BUILD)/slip.dat)
 
 lint-link:
 	$(VLINT) --top-module ldr_link_lint $(LINK_RTL) dv/link/ldr_link_lint.sv

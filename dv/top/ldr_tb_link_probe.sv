@@ -19,7 +19,7 @@ module ldr_tb_link_probe
   longint markers = 0;
 
   function automatic bit flit_ok(input logic [FlitW-1:0] flit);
-    return flit == make_flit(flit[FlitW-1-:PayloadW], 1'b0) || flit == make_flit(flit[FlitW-1-:PayloadW], 1'b1);
+    return is_data_flit(flit) || flit == make_flit(flit[FlitW-1-:PayloadW], 1'b1);
   endfunction
 
   always @(posedge rx_clk_i) begin

@@ -330,7 +330,7 @@ module ldr_tb_top
         flit = tx_data[ch][l];
         line = flit;
         ctrl = flit == make_flit(flit[FlitW-1-:PayloadW], 1'b1);
-        data = flit == make_flit(flit[FlitW-1-:PayloadW], 1'b0);
+        data = is_data_flit(flit);
         kind = ctrl_kind_e'(flit[FlitW-1-:4]);
 
         if (ctrl && kind == CtrlMarker) begin
@@ -362,7 +362,7 @@ module ldr_tb_top
               cmd_faults_applied++;
             end
           end
-          line = make_flit(payload ^ cmd_keys[position], 1'b0) ^ FlitW'(bad_crc);
+          line = make_flit(payload ^ cmd_keys[position], 1'b0, SlotCosetW'(position)) ^ FlitW'(bad_crc);
           line_failed = bad_crc;
           count_failure(ch, l, line_failed);
           entry.sent[position] = flit[FlitW-1-:PayloadW] ^ cmd_keys[position];
