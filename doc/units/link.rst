@@ -81,8 +81,11 @@ stream (all zero after a core reset, constant or counting) could pass a check at
 wrong offset often enough to hold the aligner in sync there. With it a window at a wrong
 offset passes one of the five checks about once in 51 flits, at no fixed spacing, so a
 false presync is rare and a false sync is lost within a few flits. The data cosets also
-change from slot to slot, so even a line whose payloads repeat is no longer periodic in
-the flit.
+change from slot to slot. With them no regular line (zero, one, constant, counting,
+walking-one or alternating payloads) passes a check at a wrong rotation in two windows
+in a row, where one data coset lets a counting line pass 63 in a row. This is what a
+payload stream equal to the key would leave on the line. ``dv/link/flit_cosets.py``,
+run by ``make test-link``, checks it together with the coset rules.
 
 .. list-table:: Delineation
    :header-rows: 1
@@ -432,7 +435,7 @@ register state (``+verilator+rand+reset+2``) with fixed seeds and assertions on.
        rotation moved by 17 or 23 bits, so that the receiver hunts across many false
        offsets. Every entry into sync must be at the PHY rotation, no marker arrival may
        be false, and every slot must be released after each relock. Without the
-       scrambler a counting payload holds a false lock
+       scrambler and with a single data coset a counting payload holds a false lock
    * - ``slip``
      - 8 repeated and 8 skipped data flits, alternating between the nodes, each at a
        random slot from 40 to 441. The receiver must erase exactly the slots listed in
@@ -445,7 +448,8 @@ register state (``+verilator+rand+reset+2``) with fixed seeds and assertions on.
      - unbounded proof (abc pdr) on the receive half: positions step by at most one, a
        write goes to the next position and respects the guard, the written count and
        failure count change one Gray bit at a time, the hold register changes only with
-       the toggle, and the aligner state is legal
+       the toggle, the aligner state is legal, and an entry is written as data only if
+       its flit carried the coset of the slot in its tag
 
 The ``marker_gap`` run covers the spacing rule of the delineation. A marker-like flit
 that got past it would restart the slot count, and a spurious beacon would re-tag the
@@ -454,9 +458,10 @@ slots after it, so that they are released with ``rd_ok`` and the wrong data.
 The bound checker asserts that a release is covered by the written count, that every
 such entry was written at least 1.5 core periods earlier, that the written count and
 positions step by at most one, that writes respect the guard, that all three Gray
-registers change one bit at a time, that ``arrive`` is a single-cycle pulse and that the
-marker fields and hold register change only with an arrival. It also asserts that
-``tx_data_o`` is zero for ``QuietFlits`` cycles after every core reset and that an
+registers change one bit at a time, that ``arrive`` is a single-cycle pulse, that the
+marker fields and hold register change only with an arrival, and that an entry is
+written as data only under the coset of its tagged slot (``a_slot_coset``). It also
+asserts that ``tx_data_o`` is zero for ``QuietFlits`` cycles after every core reset and that an
 arrival always comes from a received marker or beacon, never an inferred one.
 
 The ``traffic``, ``marker_gap``, ``control_loss``, ``short_reset`` and ``payloads`` runs

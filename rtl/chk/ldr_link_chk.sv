@@ -22,14 +22,16 @@ module ldr_link_chk
     input logic          [    FlitW-1:0] tx_data,
 
     // RECEIVE SIDE
-    input logic                         wr_en,
-    input logic         [EbufAddrW-1:0] wr_addr,
-    input logic         [     PosW-1:0] pos_q,
-    input logic         [     PosW-1:0] pos_next,
-    input logic         [     PosW-1:0] rx_release_pos,
-    input logic                         marker_toggle,
-    input marker_hold_t                 marker_hold,
-    input align_state_e                 align_state,
+    input logic                          wr_en,
+    input logic         [ EbufAddrW-1:0] wr_addr,
+    input ebuf_entry_t                   wr_entry,
+    input logic         [SlotCosets-1:0] flit_cosets,
+    input logic         [      PosW-1:0] pos_q,
+    input logic         [      PosW-1:0] pos_next,
+    input logic         [      PosW-1:0] rx_release_pos,
+    input logic                          marker_toggle,
+    input marker_hold_t                  marker_hold,
+    input align_state_e                  align_state,
 
     // GRAY REGISTERS
     input logic [     PosW-1:0] written_gray,
@@ -86,6 +88,12 @@ module ldr_link_chk
   a_write_guard :
   assert property (@(posedge rx_clk_i) disable iff (!rx_rst_ni)
       wr_en |-> PosW'(pos_next - rx_release_pos) < PosW'(GuardLimit));
+
+  // Data is written only under the coset of the slot in its tag, so a slipped flit never
+  // reaches the buffer as data.
+  a_slot_coset :
+  assert property (@(posedge rx_clk_i) disable iff (!rx_rst_ni)
+      wr_en && wr_entry.data_ok |-> flit_cosets[wr_entry.tag.slot[SlotCosetW-1:0]]);
 
   a_release_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -172,6 +180,8 @@ bind ldr_link ldr_link_chk u_link_chk (
     .tx_data       (tx_data_o),
     .wr_en         (wr_en),
     .wr_addr       (wr_addr),
+    .wr_entry      (wr_entry),
+    .flit_cosets   (u_rx.flit_cosets_q),
     .pos_q         (u_rx.pos_q),
     .pos_next      (rx_pos_next),
     .rx_release_pos(rx_release_pos),

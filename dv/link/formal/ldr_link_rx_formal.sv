@@ -76,6 +76,7 @@ module ldr_link_rx_formal
       assert (crc_step <= CrcCountW'(1));
       assert (marker_hold == hold_q || marker_toggle != toggle_q);
       assert (u_rx.state_q != 2'd3);
+      assert (!(wr_en && wr_entry.data_ok) || u_rx.flit_cosets_q[wr_entry.tag.slot[SlotCosetW-1:0]]);
     end
   end
 
