@@ -67,14 +67,14 @@ The PHY delivers 40-bit words that are the serial stream cut at an unknown bit o
 The receiver keeps the previous word and takes a 40-bit window out of the 80-bit pair
 at its current offset, so a flit is complete in the cycle its last bits arrive. The
 window's syndrome is compared with the control coset and the four data cosets in that
-same cycle, straight from ``rx_data_i``, and the five results are registered. We added no input register in front of
-the shift, because the read budget has no cycle for it.
+same cycle, straight from ``rx_data_i``, and the five results are registered. We added
+no input register in front of the shift, because the read budget has no cycle for it.
 
 A window is good when it passes the check of any data coset, or passes the control
 check with a kind a sender can produce. The aligner does not know the slot, so the slot
-check is left to slot counting. Three control cases count as failures even with a correct
-CRC: an unknown kind, a marker or beacon fewer than ``MarkerGap`` cycles after the last
-one, and a third slack flit in a row.
+check is left to slot counting. Three control cases count as failures even with a
+correct CRC: an unknown kind, a marker or beacon fewer than ``MarkerGap`` cycles after
+the last one, and a third slack flit in a row.
 
 The scrambler makes the line independent of the shares. Without it a regular payload
 stream (all zero after a core reset, constant or counting) could pass a check at some
@@ -382,9 +382,10 @@ intact. Both keep the extra delay and add their own offset (``slip``), and they 
 ``repeats_done`` and ``drops_done``.
 
 ``last_fault_flit``, ``flips_done`` and ``tampers_done`` let a testbench find the flit a
-fault landed on. ``last_fault_flit`` also holds the repeated or skipped flit. The model declares its own time unit and the RTL declares none, so a
-testbench that compiles both must set a default time scale (Verilator
-``--timescale 1ps/1fs`` or ``-Wno-TIMESCALEMOD``).
+fault landed on, and ``last_fault_flit`` also holds the repeated or skipped flit. The
+model declares its own time unit and the RTL declares none, so a testbench that
+compiles both must set a default time scale (Verilator ``--timescale 1ps/1fs`` or
+``-Wno-TIMESCALEMOD``).
 
 Verification
 ------------
@@ -438,7 +439,7 @@ register state (``+verilator+rand+reset+2``) with fixed seeds and assertions on.
        scrambler and with a single data coset a counting payload holds a false lock
    * - ``slip``
      - 8 repeated and 8 skipped data flits, alternating between the nodes, each at a
-       random slot from 40 to 441. The receiver must erase exactly the slots listed in
+       random slot in mid-frame. The receiver must erase exactly the slots listed in
        the specification, give exactly that many ``crc_error`` and ``missing`` pulses,
        release no slot with another slot's data, keep one marker arrival per frame and
        release the next frame in full. The other direction must stay clean. The run
@@ -461,13 +462,14 @@ positions step by at most one, that writes respect the guard, that all three Gra
 registers change one bit at a time, that ``arrive`` is a single-cycle pulse, that the
 marker fields and hold register change only with an arrival, and that an entry is
 written as data only under the coset of its tagged slot (``a_slot_coset``). It also
-asserts that ``tx_data_o`` is zero for ``QuietFlits`` cycles after every core reset and that an
-arrival always comes from a received marker or beacon, never an inferred one.
+asserts that ``tx_data_o`` is zero for ``QuietFlits`` cycles after every core reset and
+that an arrival always comes from a received marker or beacon, never an inferred one.
 
-The ``traffic``, ``marker_gap``, ``control_loss``, ``short_reset`` and ``payloads`` runs
-also passed with 20 further seeds each. We did not prove anything across the two clocks,
-and we ran no gate-level simulation and no CDC tool. The rule that a refused write drops framing, and
-the follower behaviour of the release pointer, are covered only by the recovery checks
+The ``traffic``, ``marker_gap``, ``control_loss``, ``short_reset``, ``payloads`` and
+``slip`` runs also passed with 20 further seeds each (101 to 120) after the slot check
+went in. We did not prove anything across the two clocks, and we ran no gate-level
+simulation and no CDC tool. The rule that a refused write drops framing, and the
+follower behaviour of the release pointer, are covered only by the recovery checks
 above.
 
 Known weaknesses
