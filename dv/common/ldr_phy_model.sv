@@ -30,7 +30,7 @@ module ldr_phy_model
   bit tamper_pending = 1'b0;
   int unsigned flips_done = 0;
   int unsigned tampers_done = 0;
-  logic [FlitW-1:0] last_fault_flit = '0;  // flit as sent, before the last flip or tamper
+  logic [FlitW-1:0] last_fault_flit = '0;  // flit as sent, before the last fault of any kind
   int slip = 0;  // flits the line is behind after repeats and drops
   bit repeat_pending = 1'b0;
   bit drop_pending = 1'b0;
