@@ -194,6 +194,52 @@ Every outcome below is identical in every fault-free channel.
    * - read burst that crosses a frame edge, the command phase or a scrub block
      - the first-beat latency is unchanged; later beats show gaps
 
+Two groups on one word
+~~~~~~~~~~~~~~~~~~~~~~
+
+With ``Groups`` above 1, each processing group has its own AXI4 target, and every rule
+above holds for each target on its own. Requests of different groups to one word are
+ordered where they enter the share write queue. Every write to a word is queued in one
+order, the same in every fault-free channel, and a read returns the word as that order
+has left it at the read's share request. A write whose B handshake comes before another
+group's AW or AR handshake is ordered before that request. For two requests in flight
+at once the ports give no order, but the outcome is one of those below, and it is the
+same in every fault-free channel on the same cluster cycle.
+
+Each group's B responses keep its own AW order, and the B responses of two groups have
+no order between them. A wait for another group's request only delays a B response.
+Reads keep their constant latency, because contention shows only as ARREADY low.
+Every B response below is OKAY unless the read of an RMW is uncorrectable, in which
+case that write leaves the word unchanged, answers SLVERR and the other request is
+applied alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests of groups A and B
+     - outcome
+   * - full write and full write
+     - The word holds the data of one of the two, whole. Either may be queued last.
+   * - full write of A, partial write of B
+     - The word holds A's data, or A's data with B's bytes. B's bytes over the old word
+       never remain. The word holds A's data with B's bytes whenever A's B handshake
+       comes before B's AW handshake.
+   * - partial write and partial write
+     - The word holds the bytes of both, and where the strobes overlap, those of the
+       write merged later. The second merge always reads the first.
+   * - read of A, write of B (full or partial)
+     - Each beat returns the word as it stood before or after B's write was queued, as
+       its share request falls before or after that push. A read whose AR handshake
+       follows B's B handshake returns B's write.
+   * - scrub or rebuild write-back and any of the above
+     - The write-back changes nothing seen at the ports. It is dropped if a write of
+       either group to the word is queued in the slot of the write-back's write-queue
+       lookup or any later slot, up to its own push.
+   * - restart and writes not yet queued
+     - Every group is flushed at the same edge. A write refused by the write queue before
+       the edge is withdrawn and never applied, and a write already queued stays
+       applied.
+
 APB4 registers
 --------------
 

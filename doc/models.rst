@@ -3,13 +3,14 @@ Protocol models
 
 We model-checked two parts of the design with Murphi before their RTL was written: the
 share write path, whose pipeline reads the state of the write queue and writes it later,
-and the membership protocol of exclusion, restart and reintegration. Both are run with
-rumur by ``make model``, which is not part of CI. Each verifier is compiled with
+and the membership protocol of exclusion, restart and reintegration. The write path has
+a second model with two processing groups. All are run with rumur by ``make model``,
+which is not part of CI. Each verifier is compiled with
 ``cc -O2 -mcx16`` and must finish within five minutes with no error, no violated
 invariant or assertion and no deadlock. Outputs go to ``build/model``.
 
-Each rule under test is a constant in its model. ``make model`` also builds every model
-once with each of these constants set to false and requires that run to fail with the
+Each rule under test is a constant in its model. ``make model-rules``, which ``make
+model`` includes, builds every model once with each of these constants set to false and requires that run to fail with the
 expected message. This shows that each of these rules is needed and that the checks
 which catch its absence can fail. The other checks have no such run.
 
@@ -134,6 +135,92 @@ Left out
   accepted burst can still be reached), so a read stream that starves RMWs is not
   caught.
 
+Write path of two processing groups
+-----------------------------------
+
+``dv/model/write_path_groups.m`` adds a second processing group to the write path, to
+check the arbitration of ldr_arb before its RTL exists. It follows one channel slot by
+slot, as the single-group model does. Each group has its own front end, its own RMW and
+its own port to the share write queue, and the queue takes one processor push a slot,
+round robin over the groups with a push presented. Processor slots go to RMW reads
+round robin over the groups that can start one.
+
+In every slot the checker chooses freely:
+
+* for each group, whether the data of its next write is there, so the front end may
+  hand on a full word or start an RMW read;
+* whether the slot is a processor slot or the read slot of a scrub or rebuild
+  write-back, and which word that write-back reads;
+* whether the write queue refuses the processor push of the slot, which stands for any
+  fill level and any write storm;
+* whether an RMW read that looks up the queue in this slot decodes as uncorrectable.
+
+An RMW is granted its processor slot at age 0, looks up the write queue at age 1,
+takes its exchange slot at age 2 and has its merged word at age 3. A write-back
+follows the same steps and pushes at age 3. A lookup sees every push of an earlier
+slot and none of its own slot. The restart run adds one restart at any point, which
+clears every group's front end, port and RMW at once and withdraws a refused push.
+The clusters then issue the same writes again.
+
+Sizes:
+
+* two groups and two words, two byte lanes a word;
+* two writes per group, one full and one partial, each to either word and in either
+  order, so 64 start states (group 0 writes lane 0 in its partial write, group 1
+  lane 1);
+* one write-back per run in the main run, none in the restart run;
+* at most one restart, in the restart run only.
+
+Every byte holds the number of the write that last wrote it, and the model keeps the
+value each word has after every push in queue order, which is the reference order. It
+checks:
+
+* an RMW merge equals its word as it stands when the merge is queued with the new bytes
+  applied, so no merged result lands on a later write of another group;
+* the writes of one group to one word enter the queue in AW order;
+* a write-back that is not dropped carries the value the word holds when it is pushed;
+* from every reachable state, a state in which every write has been queued or retired
+  can still be reached. This catches a hang. A free-running slot counter is not part of
+  the state, and the finished state repeats itself, so the run has no separate deadlock
+  check.
+
+Decisions
+~~~~~~~~~
+
+* A full word that matches another group's RMW in flight stays in its group's front
+  end, and does not take the group's queue port until that RMW's merge is queued. This
+  is the release 1.0 rule for a group's own RMWs, applied to every group. A word in
+  the port is then only ever refused, and the group's own older merge can always
+  reach the port. When the check was made at the port instead, two groups that each
+  write one word in full and the other in part hung with no refusal at all.
+* An RMW read start waits while a push of another group to its word is presented to the
+  queue, in every slot up to and including the slot in which that push is queued. It
+  also waits while its own group presents a push to its word.
+* An RMW read start waits for every RMW in flight on its word, of any group. Without
+  this, each of two merges on one word waited for the other RMW.
+* A push and an RMW read start use the RMW table as it stands at the start of the slot.
+  An RMW granted in a slot is not seen by a push of the same slot, but it cannot be
+  granted while that push is presented.
+* One RMW read start a slot, chosen by the rotation, so two starts on one word are
+  always a slot apart.
+* A front end hands on at most one word a slot: one full word to its port or one RMW
+  read start. A merge takes its group's port ahead of the next full word.
+* An uncorrectable RMW retires when its merge would be ready, without using the port.
+
+Left out
+~~~~~~~~
+
+* AXI reads. They take processor slots, which only delays RMW starts (covered by the
+  free data arrival), and they return what the queue and the array hold at their
+  lookup, as an RMW read does.
+* Bursts of more than one word, the merge of beats, B responses and their order, and
+  the uncorrectable write-back read, all of which the single-group model covers.
+* The queue depth and the bank drain. Refusal is a free choice in every slot.
+* The exchange latency is 3 slots instead of about 30, and three groups are not run.
+* The write-back in the restart run, and a second restart.
+* A hang is checked as reachability, so a queue that refuses forever, or a rotation
+  that starves a group, is not caught.
+
 Membership
 ----------
 
@@ -216,7 +303,9 @@ Left out
 Counterexamples
 ---------------
 
-The failing runs of ``make model`` give these cases. Each was found within seconds.
+The failing runs of ``make model`` give these cases. Each assertion failure was found
+within seconds. A hang in the group model is found only after the whole state space,
+in under a minute.
 
 .. list-table::
    :header-rows: 1
@@ -265,6 +354,49 @@ The failing runs of ``make model`` give these cases. Each was found within secon
      - top: restart_status_identical. Restart after channel 0 has rejoined. In the first
        slot after the cluster reset is released, every status register and report copy
        reads the same in all fault-free channels and none holds the cleared value.
+   * - RMW in flight from its slot grant (groups)
+     - Group 1's RMW on word 0 is granted its slot. In the next slot it looks up the
+       queue, and in that same slot group 0's full write to word 0 is queued, because
+       the RMW counts as in flight only from its exchange slot. The merge is pushed on
+       top and group 0's write is lost.
+     - top: groups_full_write_around_rmw_lookup. Group 1 stores one byte to a word,
+       group 0 stores the whole word with its W beat moved by one cycle per run across
+       the whole RMW, from before its slot grant to after its merge. After both B
+       responses every byte outside group 1's lane holds group 0's data.
+   * - push waits for another group's RMW (groups)
+     - Group 1's RMW on word 0 is in flight when group 0's full write to word 0 is
+       queued. The merge is pushed after it and group 0's write is lost.
+     - top: groups_full_write_around_rmw_lookup (same test).
+   * - RMW start waits for another group's ready push (groups)
+     - Group 0 writes word 1 in full, then word 0 in part. Group 1 writes word 0 in
+       full, then word 1 in part. Both full writes are refused, then both RMW reads
+       start. Each full write waits for the other group's RMW, whose merge waits behind
+       its own group's full write. Nothing is ever queued again.
+     - top: groups_crossed_writes_in_storm. The same sequence right after a storm of
+       full stores from both groups to other words has filled the write queue. All four
+       B responses arrive, and reads of both words afterwards return the full store's
+       data, with or without the other group's byte.
+   * - full word checked before the queue port (groups)
+     - Group 0 writes word 0 in part, then word 1 in full. Group 1 writes word 1 in
+       part, then word 0 in full. Both RMW reads start, then each full write takes its
+       group's port and waits for the other group's RMW. Both merges wait behind them.
+       No refusal is needed.
+     - top: groups_crossed_writes. The same two pairs of stores, the full store of each
+       group issued two cycles after its byte store, with an idle queue. All four B
+       responses arrive.
+   * - RMW start waits for any RMW on its word (groups)
+     - Group 0's RMW on word 0 is in flight when group 1's RMW on word 0 starts. Group
+       0's merge waits at its port for group 1's RMW, and group 1's merge waits for
+       group 0's. Without the push check as well, the second merge would be pushed over
+       the first from a stale read.
+     - top: groups_two_rmw_one_word. Both groups store a different byte of one word,
+       with a skew of 0 to 35 cycles. Both B responses arrive and a read returns both
+       bytes.
+   * - write-back dropped from its lookup (groups)
+     - A write-back of word 0 looks up the queue in the slot in which group 0's full
+       write to word 0 is queued. Its drop window starts one slot later, so it writes the
+       old value back.
+     - top: full_write_in_scrub_read_slot, repeated for each group.
 
 Clearing the copies at the restart edge without the hold fails the same check. A run by
 hand that kept the hold and left out the clear passed (544 states), because every copy is

@@ -326,6 +326,37 @@ The write-path model (:doc:`models`) fixed these further rules:
 * Processor slots are shared by read beats and RMW reads in request order, so neither
   can starve the other.
 
+Write-path model of two groups
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ordering rules of ldr_arb for two processing groups were checked in a second
+write-path model (:doc:`models`, section Write path of two processing groups). It keeps
+the plan's rules: a push waits for another group's RMW in flight on its word, an RMW is
+in flight from the slot it is granted until its merged word is queued, an RMW read
+start waits while another group's push to its word is presented to the write queue,
+and the scrub and rebuild drop window starts at the write-queue lookup. Removing any of
+them brings back a lost write or a hang. We had to fix these further rules:
+
+* A full word that matches another group's RMW in flight waits in its group's front end
+  and does not take the group's queue port. A word presented to the write queue is then
+  only ever refused, so the group's own merges behind it are never blocked for long.
+  With the check at the port, two groups that each write one word in full and the
+  other in part hang even with an idle write queue.
+* An RMW read start waits for every RMW in flight on its word, of any group, and for
+  every push to its word presented by any group, its own included. The wait lasts up to
+  and including the slot in which that push is queued.
+* A push and an RMW read start see the RMW table as it stands at the start of their
+  slot. At most one RMW read starts in a slot, chosen by the rotation.
+* A group's front end hands on one word a slot, and a merged word takes the group's
+  queue port ahead of the next full word. An uncorrectable RMW retires without the port.
+* A restart clears every group's front end, queue port and RMWs at one edge. Exchange
+  reads of the cleared RMWs are discarded.
+
+The model leaves out AXI reads, bursts of more than one word, B responses, the queue
+depth (refusal is free in every slot), three groups and an exchange latency beyond 3
+slots. It checks a hang as reachability, so a queue that refuses forever or a rotation
+that starves a group is not caught by it.
+
 Frame-edge updates
 ------------------
 

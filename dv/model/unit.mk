@@ -6,7 +6,9 @@ MODEL_TIMEOUT := 300
 MODEL_DIR := $(BUILD)/model
 
 .PHONY: model-write-path model-write-path-progress model-membership model-rules
-model: model-write-path model-write-path-progress model-membership model-rules
+.PHONY: model-write-path-groups model-write-path-groups-restart
+model: model-write-path model-write-path-progress model-membership model-write-path-groups
+model: model-write-path-groups-restart model-rules
 
 # The safety run drops the liveness property, whose pass alone takes minutes at full size.
 # Progress is checked on its own at two bursts.
@@ -24,8 +26,25 @@ $(MODEL_DIR)/membership.m: dv/model/membership.m
 	@mkdir -p $(@D)
 	cp $< $@
 
+$(MODEL_DIR)/write_path_groups.m: dv/model/write_path_groups.m
+	@mkdir -p $(@D)
+	cp $< $@
+
+# The restart run leaves out the write-back, which a restart does not touch.
+$(MODEL_DIR)/write_path_groups_restart.m: dv/model/write_path_groups.m
+	@mkdir -p $(@D)
+	sed -e 's/^  CheckRestart: false;/  CheckRestart: true;/' -e 's/^  NumWritebacks: 1;/  NumWritebacks: 0;/' $< > $@
+	grep -q '^  CheckRestart: true;' $@
+	grep -q '^  NumWritebacks: 0;' $@
+
 $(MODEL_DIR)/%.c: $(MODEL_DIR)/%.m
 	$(RUMUR) --deadlock-detection stuttering --output $@ $<
+
+# The finished state of the group model stutters, so a hang is found by the liveness
+# property instead.
+GROUPS_RUMUR_FLAGS := --deadlock-detection off
+$(MODEL_DIR)/write_path_groups.c $(MODEL_DIR)/write_path_groups_restart.c: $(MODEL_DIR)/%.c: $(MODEL_DIR)/%.m
+	$(RUMUR) $(GROUPS_RUMUR_FLAGS) --output $@ $<
 
 $(MODEL_DIR)/%.bin: $(MODEL_DIR)/%.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
@@ -50,13 +69,19 @@ model-write-path-progress: $(MODEL_DIR)/write_path_progress.bin
 model-membership: $(MODEL_DIR)/membership.bin
 	$(call run_model,membership)
 
+model-write-path-groups: $(MODEL_DIR)/write_path_groups.bin
+	$(call run_model,write_path_groups)
+
+model-write-path-groups-restart: $(MODEL_DIR)/write_path_groups_restart.bin
+	$(call run_model,write_path_groups_restart)
+
 # Each rule under test, set to false, must bring back its failing case.
 define check_rule
 	@echo "model: $(1) without $(2)"
 	@mkdir -p $(MODEL_DIR)/rules
 	@sed 's/^  $(2): true;/  $(2): false;/' dv/model/$(1).m > $(MODEL_DIR)/rules/$(1)_$(2).m
 	@grep -q '^  $(2): false;' $(MODEL_DIR)/rules/$(1)_$(2).m
-	@$(RUMUR) --output $(MODEL_DIR)/rules/$(1)_$(2).c $(MODEL_DIR)/rules/$(1)_$(2).m
+	@$(RUMUR) $(4) --output $(MODEL_DIR)/rules/$(1)_$(2).c $(MODEL_DIR)/rules/$(1)_$(2).m
 	@$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_DIR)/rules/$(1)_$(2).bin $(MODEL_DIR)/rules/$(1)_$(2).c -lpthread
 	@timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/rules/$(1)_$(2).bin > $(MODEL_DIR)/rules/$(1)_$(2).log 2>&1; \
 	status=$$?; \
@@ -72,3 +97,9 @@ model-rules:
 	$(call check_rule,membership,MajorityVote,did not start a pass)
 	$(call check_rule,membership,AdoptThenApply,agree on mask)
 	$(call check_rule,membership,HoldForRotation,empty report copy)
+	$(call check_rule,write_path_groups,InFlightFromQueue,lands on a later write,$(GROUPS_RUMUR_FLAGS))
+	$(call check_rule,write_path_groups,PushWaitsForRmw,lands on a later write,$(GROUPS_RUMUR_FLAGS))
+	$(call check_rule,write_path_groups,RmwWaitsForPush,every write is queued or retired. violated,$(GROUPS_RUMUR_FLAGS))
+	$(call check_rule,write_path_groups,RmwWaitsForRmw,every write is queued or retired. violated,$(GROUPS_RUMUR_FLAGS))
+	$(call check_rule,write_path_groups,CheckBeforePort,every write is queued or retired. violated,$(GROUPS_RUMUR_FLAGS))
+	$(call check_rule,write_path_groups,DropFromLookup,write-back would overwrite newer data,$(GROUPS_RUMUR_FLAGS))

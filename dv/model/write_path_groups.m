@@ -3,7 +3,7 @@ const
   NumGroups: 2;
   NumWords: 2;
   NumWrites: 2;           -- one full and one partial write per group
-  RmwLatency: 3;          -- slot grant to merged word, 31 in the design
+  RmwLatency: 3;          -- slot grant to merged word, about 30 slots in the design
   WritebackLatency: 3;    -- write-back read request to its push
   NumWritebacks: 1;       -- scrub or rebuild write-backs per run
   CheckRestart: false;    -- a restart run is made on its own
@@ -24,6 +24,7 @@ type
   PortIndex: 0..NumWrites;                -- NumWrites when the port is free
   ByteVal: 0..NumGroups*NumWrites;        -- writer of the byte, 0 before any write
   WordVal: array[0..1] of ByteVal;
+  DataMask: 0..(1 << NumGroups) - 1;      -- bit g set when group g has data
   RmwAge: 0..RmwLatency;
   WritebackAge: 0..WritebackLatency;
 
@@ -94,9 +95,14 @@ begin
   return script[g].word[partial_index(g)];
 end;
 
-function has_data(mask: 0..3; g: Group): boolean;
+function has_data(mask: DataMask; g: Group): boolean;
+var rest: DataMask;
 begin
-  return (mask / (g + 1)) % 2 = 1;
+  rest := mask;
+  for h: Group do
+    if h < g then rest := rest / 2; end;
+  end;
+  return rest % 2 = 1;
 end;
 
 function write_done(g: Group; i: WriteIndex): boolean;
@@ -106,7 +112,8 @@ begin
 end;
 
 -- HAZARD TABLE
--- An RMW granted in this slot has age 0 and is not yet in the table.
+-- An RMW is granted its slot at age 0, looks up the write queue at age 1 and takes its
+-- exchange slot at age 2. One granted in this slot is not yet in the table.
 function in_flight(g: Group; w: Word): boolean;
 begin
   return front[g].rmw_active & rmw_word(g) = w & front[g].rmw_age > 0
@@ -212,7 +219,7 @@ end;
 -- ONE SLOT
 -- slot_use is a write-back read of that word, or NumWords for a processor slot. Bit g of
 -- data_valid is set when group g's front end has the data of its next write in this slot.
-ruleset data_valid: 0..3; slot_use: 0..NumWords; refuse: boolean; bad: boolean do
+ruleset data_valid: DataMask; slot_use: 0..NumWords; refuse: boolean; bad: boolean do
 rule "slot"
   true
 ==>
