@@ -20,9 +20,10 @@ counterexample below is a directed test for the top-level test plan.
 Results
 -------
 
-The runs below were made with ``make model`` on an eight-core machine that other jobs
-were loading at the same time (load average 30 to 40), so the times are only a guide.
-The whole target, the seven failing runs included, took 4 minutes 20 seconds.
+The runs below were made with ``make NPROC=2 model`` on an eight-core machine that
+other jobs were loading at the same time (load average about 30), so the times are only
+a guide. The whole target, the thirteen failing runs included, took 11 minutes 39
+seconds, and ``make model-rules`` alone took 4 minutes 8 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -36,17 +37,63 @@ The whole target, the seven failing runs included, took 4 minutes 20 seconds.
      - no error
      - 4,061,148
      - 26,478,543
-     - 114 s
+     - 182 s
    * - ``write_path_progress``
      - no error, liveness proved
      - 335,088
      - 2,123,598
-     - 19 s
+     - 27 s
    * - ``membership``
      - no error
      - 376
      - 1,353,976
+     - 72 s
+   * - ``write_path_groups``
+     - no error, liveness proved
+     - 99,810
+     - 4,790,880
+     - 46 s
+   * - ``write_path_groups_restart``
+     - no error, liveness proved
+     - 59,638
+     - 2,875,646
+     - 27 s
+
+The failing runs of the group model, each with one rule set to false, took these
+figures in ``make model-rules``. A run that ends on a hang must first explore the
+whole state space.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule set to false
+     - failure
+     - states
+     - time
+   * - ``InFlightFromQueue``
+     - merged RMW result lands on a later write
+     - 11,399
+     - 1 s
+   * - ``PushWaitsForRmw``
+     - merged RMW result lands on a later write
+     - 10,500
+     - 1 s
+   * - ``RmwWaitsForPush``
+     - liveness violated (hang)
+     - 116,348
+     - 50 s
+   * - ``RmwWaitsForRmw``
+     - liveness violated (hang)
+     - 117,942
+     - 63 s
+   * - ``CheckBeforePort``
+     - liveness violated (hang)
+     - 110,242
      - 48 s
+   * - ``DropFromLookup``
+     - write-back would overwrite newer data
+     - 5,002
+     - 1 s
 
 Write path
 ----------
@@ -304,8 +351,7 @@ Counterexamples
 ---------------
 
 The failing runs of ``make model`` give these cases. Each assertion failure was found
-within seconds. A hang in the group model is found only after the whole state space,
-in under a minute.
+within seconds, and each hang of the group model after its whole state space.
 
 .. list-table::
    :header-rows: 1

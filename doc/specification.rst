@@ -355,7 +355,10 @@ them brings back a lost write or a hang. We had to fix these further rules:
 The model leaves out AXI reads, bursts of more than one word, B responses, the queue
 depth (refusal is free in every slot), three groups and an exchange latency beyond 3
 slots. It checks a hang as reachability, so a queue that refuses forever or a rotation
-that starves a group is not caught by it.
+that starves a group is not caught by it. It also decides a slot grant in the slot that
+uses it. Where the RTL registers a grant ahead of its slot, the RMW must count as in
+flight from the cycle in which the grant is decided, and the wait for a presented push
+must be taken in that same cycle.
 
 Frame-edge updates
 ------------------
