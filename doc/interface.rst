@@ -236,9 +236,9 @@ applied alone.
        either group to the word is queued in the slot of the write-back's write-queue
        lookup or any later slot, up to its own push.
    * - restart and writes not yet queued
-     - Every group is flushed at the same edge. A write refused by the write queue before
-       the edge is withdrawn and never applied, and a write already queued stays
-       applied.
+     - Every group is flushed at the same edge. A word of a write that is not yet queued
+       at the edge is never applied, including one that the write queue has refused. A
+       word already queued stays applied.
 
 APB4 registers
 --------------

@@ -209,6 +209,10 @@ slot and none of its own slot. The restart run adds one restart at any point, wh
 clears every group's front end, port and RMW at once and withdraws a refused push.
 The clusters then issue the same writes again.
 
+The six rules under test are the four cross-group hazard rules of ldr_arb, the place of
+the hazard check of a full word, and the start of the write-back drop window. Each is
+listed with its failing run under Results.
+
 Sizes:
 
 * two groups and two words, two byte lanes a word;
@@ -227,9 +231,9 @@ checks:
 * the writes of one group to one word enter the queue in AW order;
 * a write-back that is not dropped carries the value the word holds when it is pushed;
 * from every reachable state, a state in which every write has been queued or retired
-  can still be reached. This catches a hang. A free-running slot counter is not part of
-  the state, and the finished state repeats itself, so the run has no separate deadlock
-  check.
+  can still be reached. This catches a hang. The finished state repeats itself under
+  every choice, which the stuttering deadlock check would report, so the group model is
+  built without that check.
 
 Decisions
 ~~~~~~~~~

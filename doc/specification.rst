@@ -330,8 +330,8 @@ Write-path model of two groups
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The ordering rules of ldr_arb for two processing groups were checked in a second
-write-path model (:doc:`models`, section Write path of two processing groups). It keeps
-the plan's rules: a push waits for another group's RMW in flight on its word, an RMW is
+write-path model (:doc:`models`, section Write path of two processing groups). These
+rules are kept: a push waits for another group's RMW in flight on its word, an RMW is
 in flight from the slot it is granted until its merged word is queued, an RMW read
 start waits while another group's push to its word is presented to the write queue,
 and the scrub and rebuild drop window starts at the write-queue lookup. Removing any of
@@ -339,7 +339,8 @@ them brings back a lost write or a hang. We had to fix these further rules:
 
 * A full word that matches another group's RMW in flight waits in its group's front end
   and does not take the group's queue port. A word presented to the write queue is then
-  only ever refused, so the group's own merges behind it are never blocked for long.
+  held only by refusals, so the group's own merges behind it never wait for another
+  group.
   With the check at the port, two groups that each write one word in full and the
   other in part hang even with an idle write queue.
 * An RMW read start waits for every RMW in flight on its word, of any group, and for
