@@ -5,14 +5,17 @@ We model-checked two parts of the design with Murphi before their RTL was writte
 share write path, whose pipeline reads the state of the write queue and writes it later,
 and the membership protocol of exclusion, restart and reintegration. The write path has
 a second model with two processing groups. All are run with rumur by ``make model``,
-which is not part of CI. Each verifier is compiled with
-``cc -O2 -mcx16`` and must finish within five minutes with no error, no violated
-invariant or assertion and no deadlock. Outputs go to ``build/model``.
+which is not part of CI. Each verifier is compiled with ``cc -O2 -mcx16`` and must
+finish within five minutes with no error, no violated invariant, assertion or liveness
+property and no deadlock. Outputs go to ``build/model``.
 
 Each rule under test is a constant in its model. ``make model-rules``, which ``make
-model`` includes, builds every model once with each of these constants set to false and requires that run to fail with the
-expected message. This shows that each of these rules is needed and that the checks
-which catch its absence can fail. The other checks have no such run.
+model`` includes, builds every model once with each of these constants set to false
+and requires that run to fail with the expected message. This shows that each of these
+rules is needed and that the checks which catch its absence can fail. The other checks
+have no such run. Without the RMW address check the write path fails on either of two
+assertions, lost write or AXI order, as the thread that finds its case first decides,
+so that run accepts both.
 
 Every decision listed below is a rule that the specification must state, and every
 counterexample below is a directed test for the top-level test plan.
@@ -22,8 +25,9 @@ Results
 
 The runs below were made with ``make NPROC=2 model`` on an eight-core machine that
 other jobs were loading at the same time (load average about 30), so the times are only
-a guide. The whole target, the thirteen failing runs included, took 11 minutes 39
-seconds, and ``make model-rules`` alone took 4 minutes 8 seconds.
+a guide. The whole target took 7 minutes 28 seconds with the verifiers of the passing
+runs already built. Of that, ``make model-rules`` (thirteen failing runs, each built
+afresh) took 3 minutes 20 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -37,31 +41,32 @@ seconds, and ``make model-rules`` alone took 4 minutes 8 seconds.
      - no error
      - 4,061,148
      - 26,478,543
-     - 182 s
+     - 113 s
    * - ``write_path_progress``
      - no error, liveness proved
      - 335,088
      - 2,123,598
-     - 27 s
+     - 20 s
    * - ``membership``
      - no error
      - 376
      - 1,353,976
-     - 72 s
+     - 52 s
    * - ``write_path_groups``
      - no error, liveness proved
      - 99,810
      - 4,790,880
-     - 46 s
+     - 38 s
    * - ``write_path_groups_restart``
      - no error, liveness proved
      - 59,638
      - 2,875,646
-     - 27 s
+     - 24 s
 
 The failing runs of the group model, each with one rule set to false, took these
-figures in ``make model-rules``. A run that ends on a hang must first explore the
-whole state space.
+figures in the same run. A run that ends on a hang must first explore the whole state
+space. The state count of a run that ends on an assertion depends on the thread that
+finds the case first.
 
 .. list-table::
    :header-rows: 1
@@ -72,27 +77,27 @@ whole state space.
      - time
    * - ``InFlightFromQueue``
      - merged RMW result lands on a later write
-     - 11,399
-     - 1 s
+     - 9,587
+     - 0 s
    * - ``PushWaitsForRmw``
      - merged RMW result lands on a later write
-     - 10,500
+     - 10,721
      - 1 s
    * - ``RmwWaitsForPush``
      - liveness violated (hang)
      - 116,348
-     - 50 s
+     - 43 s
    * - ``RmwWaitsForRmw``
      - liveness violated (hang)
      - 117,942
-     - 63 s
+     - 46 s
    * - ``CheckBeforePort``
      - liveness violated (hang)
      - 110,242
-     - 48 s
+     - 39 s
    * - ``DropFromLookup``
      - write-back would overwrite newer data
-     - 5,002
+     - 4,860
      - 1 s
 
 Write path

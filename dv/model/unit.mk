@@ -75,7 +75,8 @@ model-write-path-groups: $(MODEL_DIR)/write_path_groups.bin
 model-write-path-groups-restart: $(MODEL_DIR)/write_path_groups_restart.bin
 	$(call run_model,write_path_groups_restart)
 
-# Each rule under test, set to false, must bring back its failing case.
+# Each rule under test, set to false, must bring back its failing case. The search runs
+# on several threads, so a run that can fail in two ways names both.
 define check_rule
 	@echo "model: $(1) without $(2)"
 	@mkdir -p $(MODEL_DIR)/rules
@@ -90,7 +91,7 @@ define check_rule
 endef
 
 model-rules:
-	$(call check_rule,write_path,RmwAddressCheck,out of AXI order)
+	$(call check_rule,write_path,RmwAddressCheck,out of AXI order\|lost an earlier write)
 	$(call check_rule,write_path,DropSameSlot,write-back would overwrite newer data)
 	$(call check_rule,write_path,SuppressUncorr,write-back would overwrite newer data)
 	$(call check_rule,write_path,ConsecutiveWords,write queue overflow)
