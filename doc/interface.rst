@@ -299,12 +299,12 @@ every channel at its edge, so the counts start again from zero.
    * - ``0x040``
      - ``LINK_COMP``
      - RW
-     - ``0x00111111``
+     - ``0x00222222``
      - Link-delay compensation.
 
-       * ``5:0`` ``LINK0`` marker arrival delay of link 0, cycles
-       * ``13:8`` ``LINK1`` marker arrival delay of link 1, cycles
-       * ``21:16`` ``LINK2`` marker arrival delay of link 2, cycles
+       * ``6:0`` ``LINK0`` marker arrival delay of link 0, half cycles
+       * ``14:8`` ``LINK1`` marker arrival delay of link 1, half cycles
+       * ``22:16`` ``LINK2`` marker arrival delay of link 2, half cycles
    * - ``0x044``
      - ``SCRUB``
      - RW

@@ -3,7 +3,7 @@ interface ldr_cfg_if;
   import ldr_pkg::*;
 
   logic [NumChannels-1:0]               exclude;  // erased in every decode
-  logic [NumLinks-1:0][LinkCompW-1:0]   link_comp;  // link-delay compensation, cycles
+  logic [NumLinks-1:0][LinkCompW-1:0]   link_comp;  // link-delay compensation, half cycles
   logic                                 scrub_en;
   logic [3:0]                           rebuild_rate;  // schedule setting, 0 is no rebuild slots
 

@@ -19,8 +19,8 @@ package ldr_frame_pkg;
   } frame_mode_e;
 
   // PHASE DETECTOR
-  localparam int unsigned MeasW = 5;
-  localparam int unsigned MeasWindow = 8;  // accepted codes, either side of the local edge
+  localparam int unsigned MeasW = 6;
+  localparam int unsigned MeasWindow = 8;  // accepted cycles, either side of the local edge
   localparam int unsigned DecidePos = 96;  // after the latest accepted arrival of any compensation
 
   // INITIAL SYNCHRONIZATION

@@ -40,7 +40,8 @@ module ldr_frame_rx
 
   localparam int unsigned FreshCycles = FrameCycles + BeaconPeriod;
   localparam int unsigned AgeW = FrameW + 1;
-  localparam logic signed [PhaseW-1:0] Window = PhaseW'(MeasWindow);
+  localparam int unsigned CodeW = PhaseW + 1;
+  localparam logic signed [CodeW-1:0] Window = CodeW'(2 * MeasWindow);
 
   logic                        arrive;
   logic                        edge_kind;
@@ -48,7 +49,8 @@ module ldr_frame_rx
   logic                        at_edge;
   logic        [SubframeW-1:0] subframe;
   logic        [   FrameW-1:0] subframe_cycles;
-  logic signed [   PhaseW-1:0] meas_full;
+  logic signed [    CodeW-1:0] meas_full;
+  logic        [   FrameW-1:0] comp_cycles;
   logic                        in_window;
   logic        [FrameNumW-1:0] frame_expected;
   logic        [  OffsetW-1:0] offset;
@@ -65,15 +67,18 @@ module ldr_frame_rx
   assign subframe_cycles = FrameW'({subframe, 8'h00});
 
   // LOCKED MEASUREMENT
-  // An arrival before the local edge belongs to the next frame, so its frame number is one more.
-  assign meas_full = $signed(phase_i) - $signed(PhaseW'(link_comp_i));
+  // Codes are in half cycles. An arrival before the local edge belongs to the next frame, so
+  // its frame number is one more.
+  assign meas_full = $signed({phase_i, 1'b0}) - CodeW'(marker.early) - $signed(CodeW'(link_comp_i));
   assign in_window = (meas_full >= -Window) & (meas_full <= Window);
   assign frame_expected = phase_i[PhaseW-1] ? frame_i + 1'b1 : frame_i;
 
   // COARSE OFFSET AND EDGE RECORD
   // The offset counts frames too, so the coarse rounds work on a line and not on a circle.
-  assign offset = {frame_i, pos_i} - {marker.frame, subframe_cycles} - OffsetW'(link_comp_i);
-  assign remote_edge = now_i - TsW'(link_comp_i) - TsW'(subframe_cycles);
+  // These work in whole cycles, and the half-cycle bits are dropped.
+  assign comp_cycles = FrameW'(link_comp_i[LinkCompW-1:1]);
+  assign offset = {frame_i, pos_i} - {marker.frame, subframe_cycles} - OffsetW'(comp_cycles);
+  assign remote_edge = now_i - TsW'(comp_cycles) - TsW'(subframe_cycles);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

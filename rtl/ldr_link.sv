@@ -120,7 +120,8 @@ module ldr_link
   logic [     PosW-1:0] written_count;
   logic [CrcCountW-1:0] crc_count;
   logic [     PosW-1:0] release_next;
-  logic                 marker_toggle;
+  logic                 marker_rise;
+  logic                 marker_fall;
   logic                 in_sync;
 
   ldr_sync_gray #(
@@ -156,11 +157,12 @@ module ldr_link
       .dst_count_o(rx_release_pos)
   );
 
-  ldr_sync_bit u_sync_marker (
+  ldr_sync_half u_sync_marker (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .data_i(rx_marker_toggle),
-      .data_o(marker_toggle)
+      .rise_o(marker_rise),
+      .fall_o(marker_fall)
   );
 
   ldr_sync_bit u_sync_aligned (
@@ -174,16 +176,20 @@ module ldr_link
   // The toggle is ignored for a few cycles after a core reset, while the synchronizer and
   // its edge detector fill, so that an old toggle level does not read as an arrival. A
   // marker inferred from a lost one gives its frame a base but is no arrival, because its
-  // time is one flit late.
+  // time is one flit late. The first of the two synchronizer outputs to change is the
+  // arrival, and a falling-edge one marks it half a cycle earlier.
   logic          [PrimeW-1:0] prime_q;
   logic                       primed;
   logic                       toggle_seen_q;
+  logic                       toggle_new;
   logic                       marker_new;
   logic                       arrive_q;
+  logic                       early_q;
   ctrl_payload_t              marker_q;
 
   assign primed = prime_q == PrimeW'(PrimeCycles);
-  assign marker_new = primed & (marker_toggle ^ toggle_seen_q) &
+  assign toggle_new = (marker_rise ^ toggle_seen_q) | (marker_fall ^ toggle_seen_q);
+  assign marker_new = primed & toggle_new &
       (rx_marker_hold.kind == CtrlMarker || rx_marker_hold.kind == CtrlBeacon);
 
   always_ff @(posedge clk_i) begin
@@ -191,13 +197,17 @@ module ldr_link
       prime_q       <= '0;
       toggle_seen_q <= 1'b0;
       arrive_q      <= 1'b0;
+      early_q       <= 1'b0;
       marker_q      <= '0;
     end else begin
-      toggle_seen_q <= marker_toggle;
-      arrive_q      <= marker_new & rx_marker_hold.seen;
       if (!primed) begin
-        prime_q <= prime_q + 1'b1;
+        prime_q       <= prime_q + 1'b1;
+        toggle_seen_q <= marker_rise;
+      end else if (toggle_new) begin
+        toggle_seen_q <= ~toggle_seen_q;
       end
+      arrive_q <= marker_new & rx_marker_hold.seen;
+      early_q  <= marker_fall ^ toggle_seen_q;
       if (marker_new && rx_marker_hold.seen) begin
         marker_q <= '{
             kind: rx_marker_hold.kind,
@@ -210,6 +220,7 @@ module ldr_link
   end
 
   assign marker.arrive   = arrive_q;
+  assign marker.early    = early_q;
   assign marker.kind     = marker_q.kind;
   assign marker.frame    = marker_q.frame;
   assign marker.state    = marker_q.state;

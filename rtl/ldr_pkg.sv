@@ -114,8 +114,8 @@ package ldr_pkg;
   } cw_status_e;
 
   // COMMITTED CONFIGURATION DEFAULTS
-  localparam int unsigned LinkCompW = 6;
-  localparam logic [LinkCompW-1:0] LinkCompReset = 6'd17;  // marker arrival delay of an aligned sender
+  localparam int unsigned LinkCompW = 7;
+  localparam logic [LinkCompW-1:0] LinkCompReset = 7'd34;  // marker arrival delay of an aligned sender, half cycles
 
   // AXI RESPONSES
   localparam logic [1:0] RespOkay = 2'b00;

@@ -67,3 +67,10 @@ for {set l 0} {$l < $rx_count} {incr l} {
   set_false_path -hold -from [get_clocks rx_clk$l] -to [get_clocks core_clk]
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks rx_clk$l]
 }
+
+# FALLING-EDGE MARKER STAGE
+# Each link samples its marker toggle on both core clock edges. The falling-edge flops
+# are captured by the crossing bound above like the rising-edge ones. The last of them
+# feeds a rising-edge flop, and that path is timed over half a period (1041 ps) by the
+# core clock itself, so no exception is set on it. The falling-edge flops have no reset,
+# so the core reset has no half-period path.

@@ -10,6 +10,7 @@ module ldr_frame_lint
     input  logic                                      cluster_run_i,
     input  logic       [ NumLinks-1:0][LinkCompW-1:0] link_comp_i,
     input  logic       [ NumLinks-1:0]                arrive_i,
+    input  logic       [ NumLinks-1:0]                early_i,
     input  ctrl_kind_e [ NumLinks-1:0]                kind_i,
     input  logic       [ NumLinks-1:0][FrameNumW-1:0] frame_i,
     input  logic       [ NumLinks-1:0][          3:0] state_i,
@@ -38,18 +39,21 @@ module ldr_frame_lint
   assign cfg.rebuild_rate = '0;
 
   assign marker0.arrive = arrive_i[0];
+  assign marker0.early = early_i[0];
   assign marker0.kind = kind_i[0];
   assign marker0.frame = frame_i[0];
   assign marker0.state = state_i[0];
   assign marker0.subframe = subframe_i[0];
   assign marker0.aligned = aligned_i[0];
   assign marker1.arrive = arrive_i[1];
+  assign marker1.early = early_i[1];
   assign marker1.kind = kind_i[1];
   assign marker1.frame = frame_i[1];
   assign marker1.state = state_i[1];
   assign marker1.subframe = subframe_i[1];
   assign marker1.aligned = aligned_i[1];
   assign marker2.arrive = arrive_i[2];
+  assign marker2.early = early_i[2];
   assign marker2.kind = kind_i[2];
   assign marker2.frame = frame_i[2];
   assign marker2.state = state_i[2];

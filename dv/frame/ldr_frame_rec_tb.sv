@@ -9,7 +9,7 @@ module ldr_frame_rec_tb;
 
   localparam longint Frame = longint'(FrameCycles);
   localparam longint Beacon = longint'(BeaconPeriod);
-  localparam longint Comp = longint'(LinkCompReset);
+  localparam longint Comp = longint'(LinkCompReset) / 2;  // whole cycles
   localparam longint LastSub = Frame / Beacon - 1;
   localparam logic [FrameNumW-1:0] RemoteFrame = 16'd37;
   localparam int WatchdogCycles = 8 * FrameCycles;
@@ -32,12 +32,13 @@ module ldr_frame_rec_tb;
   ldr_time_if tbase ();
 
   assign cfg.exclude = '0;
-  assign cfg.link_comp = {NumLinks{LinkCompW'(Comp)}};
+  assign cfg.link_comp = {NumLinks{LinkCompReset}};
   assign cfg.scrub_en = 1'b0;
   assign cfg.rebuild_rate = '0;
 
   for (genvar l = 0; l < NumLinks; l++) begin : g_link
     assign mk[l].arrive = arrive[l];
+    assign mk[l].early = 1'b0;
     assign mk[l].kind = kind[l];
     assign mk[l].frame = remote_frame[l];
     assign mk[l].state = state[l];

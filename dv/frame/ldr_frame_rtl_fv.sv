@@ -13,6 +13,7 @@ module ldr_frame_rtl_fv
 
     // FREE ARRIVALS
     input logic       [NumLinks-1:0]                arrive_i,
+    input logic       [NumLinks-1:0]                early_i,
     input ctrl_kind_e [NumLinks-1:0]                kind_i,
     input logic       [NumLinks-1:0][FrameNumW-1:0] frame_i,
     input logic       [NumLinks-1:0][          3:0] state_i,
@@ -20,14 +21,15 @@ module ldr_frame_rtl_fv
     input logic       [NumLinks-1:0]                aligned_i
 );
 
-  localparam int Comp = int'(LinkCompReset);
+  localparam int Comp = int'(LinkCompReset);  // half cycles
+  localparam int CompCycles = Comp / 2;
   localparam int Half = int'(FrameCycles / 2);
-  localparam int EarliestArrival = Comp - SkewMax;
-  localparam int LatestArrival = Comp + SkewMax + 1;  // one cycle more through the synchronizer
-  localparam logic signed [MeasW-1:0] WindowCode = MeasW'(MeasWindow);
-  localparam logic signed [CountW:0] Window = (CountW + 1)'(MeasWindow);
-  localparam logic signed [CountW:0] SkewLow = -(CountW + 1)'(SkewMax);
-  localparam logic signed [CountW:0] SkewHigh = (CountW + 1)'(SkewMax + 1);
+  localparam int EarliestArrival = CompCycles - SkewMax;
+  localparam int LatestArrival = CompCycles + SkewMax + 1;  // one cycle more through the synchronizer
+  localparam logic signed [MeasW-1:0] WindowCode = MeasW'(2 * MeasWindow);
+  localparam logic signed [CountW+1:0] Window = (CountW + 2)'(2 * MeasWindow);
+  localparam logic signed [CountW+1:0] SkewLow = -(CountW + 2)'(2 * SkewMax + 1);
+  localparam logic signed [CountW+1:0] SkewHigh = (CountW + 2)'(2 * SkewMax + 2);
 
   // DESIGN
   ldr_cfg_if cfg ();
@@ -42,18 +44,21 @@ module ldr_frame_rtl_fv
   assign cfg.rebuild_rate = '0;
 
   assign marker0.arrive = arrive_i[0];
+  assign marker0.early = early_i[0];
   assign marker0.kind = kind_i[0];
   assign marker0.frame = frame_i[0];
   assign marker0.state = state_i[0];
   assign marker0.subframe = subframe_i[0];
   assign marker0.aligned = aligned_i[0];
   assign marker1.arrive = arrive_i[1];
+  assign marker1.early = early_i[1];
   assign marker1.kind = kind_i[1];
   assign marker1.frame = frame_i[1];
   assign marker1.state = state_i[1];
   assign marker1.subframe = subframe_i[1];
   assign marker1.aligned = aligned_i[1];
   assign marker2.arrive = arrive_i[2];
+  assign marker2.early = early_i[2];
   assign marker2.kind = kind_i[2];
   assign marker2.frame = frame_i[2];
   assign marker2.state = state_i[2];
@@ -91,11 +96,11 @@ module ldr_frame_rtl_fv
   logic        [         1:0]           slack_next;
   logic                                 decide;
   logic        [NumLinks-1:0]           ref_valid_q;
-  logic signed [NumLinks-1:0][CountW:0] ref_code_q;
+  logic signed [NumLinks-1:0][CountW+1:0] ref_code_q;
   logic        [NumLinks-1:0]           base_valid;
-  logic signed [NumLinks-1:0][CountW:0] base_code;
+  logic signed [NumLinks-1:0][CountW+1:0] base_code;
   logic        [NumLinks-1:0]           accept;
-  logic signed [NumLinks-1:0][CountW:0] code;
+  logic signed [NumLinks-1:0][CountW+1:0] code;
 
   assign since  = tbase.frame_edge ? '0 : since_q;
   assign decide = armed_q & (since == CountW'(DecidePos));
@@ -105,7 +110,7 @@ module ldr_frame_rtl_fv
   always_comb begin
     for (int l = 0; l < NumLinks; l++) begin
       base_valid[l] = armed_q ? ref_valid_q[l] : u_dut.meas_valid[l];
-      base_code[l]  = armed_q ? ref_code_q[l] : (CountW + 1)'($signed(u_dut.meas[l]));
+      base_code[l]  = armed_q ? ref_code_q[l] : (CountW + 2)'($signed(u_dut.meas[l]));
     end
   end
 
@@ -129,7 +134,7 @@ module ldr_frame_rtl_fv
       frame_expected = tbase.frame + 1'b1;
     end
     for (int l = 0; l < NumLinks; l++) begin
-      code[l] = phase - (CountW + 1)'(Comp);
+      code[l] = {phase, 1'b0} - (CountW + 2)'(early_i[l]) - (CountW + 2)'(Comp);
       at_edge[l] = (kind_i[l] == CtrlMarker) | ((kind_i[l] == CtrlBeacon) & (subframe_i[l] == '0));
       has_frame_state[l] = (state_i[l] == 4'(StateCoarse)) | (state_i[l] == 4'(StateLocked))
                          | (state_i[l] == 4'(StateStarted));
@@ -140,12 +145,13 @@ module ldr_frame_rtl_fv
   end
 
   // MEDIAN RULE
-  // Median of the three codes, a missing one counting as 0, with the dead band from -1 to +1.
+  // Median of the three half-cycle codes, a missing one counting as 0. The dead band is -1 to
+  // +2 with all three links measured and 0 to +1 otherwise.
   always_comb begin
-    logic signed [CountW:0] value  [NumLinks];
-    logic signed [CountW:0] median;
-    logic signed [CountW:0] lower;
-    logic signed [CountW:0] upper;
+    logic signed [CountW+1:0] value  [NumLinks];
+    logic signed [CountW+1:0] median;
+    logic signed [CountW+1:0] lower;
+    logic signed [CountW+1:0] upper;
     for (int l = 0; l < NumLinks; l++) begin
       value[l] = base_valid[l] ? $signed(base_code[l]) : '0;
     end
@@ -153,9 +159,9 @@ module ldr_frame_rtl_fv
     upper  = (value[0] < value[1]) ? value[1] : value[0];
     upper  = (upper < value[2]) ? upper : value[2];
     median = (lower > upper) ? lower : upper;
-    if (median >= 2) begin
+    if (median >= ((&base_valid) ? 3 : 2)) begin
       slack_next = 2'd2;
-    end else if (median <= -1) begin
+    end else if (median <= ((&base_valid) ? -2 : -1)) begin
       slack_next = 2'd0;
     end else begin
       slack_next = 2'd1;
@@ -197,8 +203,9 @@ module ldr_frame_rtl_fv
 
   // ENVIRONMENT
   // Links 0 and 1 come from fault-free channels whose edges lie within SkewMax cycles of the
-  // local one. While the channel runs, each sends one marker a frame, seen between Comp -
-  // SkewMax and Comp + SkewMax + 1 cycles after the local edge. Link 2 is free.
+  // local one. While the channel runs, each sends one marker a frame, seen between CompCycles -
+  // SkewMax and CompCycles + SkewMax + 1 cycles after the local edge, either half. Link 2 is
+  // free.
   logic [1:0] sent_q;
   logic       late_missing;
 
@@ -244,17 +251,20 @@ module ldr_frame_rtl_fv
 
   // ARRIVAL TIMES AND FRAME NUMBER
   logic        [ NumLinks-2:0][CountW-1:0] arrival_q;
+  logic        [ NumLinks-2:0]             arrival_early_q;
   logic        [FrameNumW-1:0]             ref_frame_q;
-  logic signed [ NumLinks-2:0][  CountW:0] arrival_code;
+  logic signed [ NumLinks-2:0][CountW+1:0] arrival_code;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       arrival_q   <= '0;
+      arrival_early_q <= '0;
       ref_frame_q <= '0;
     end else begin
       for (int l = 0; l < 2; l++) begin
         if (arrive_i[l]) begin
           arrival_q[l] <= since;
+          arrival_early_q[l] <= early_i[l];
         end
       end
       if (tbase.frame_edge & tbase.running & ~armed_q) begin
@@ -267,7 +277,8 @@ module ldr_frame_rtl_fv
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      arrival_code[l] = $signed({1'b0, arrival_q[l]}) - (CountW + 1)'(Comp);
+      arrival_code[l] = $signed({1'b0, arrival_q[l], 1'b0}) - (CountW + 2)'(arrival_early_q[l])
+                      - (CountW + 2)'(Comp);
     end
   end
 
@@ -303,8 +314,8 @@ module ldr_frame_rtl_fv
   end
 
   // MEASUREMENT AND SENDER
-  // Each fault-free link is counted at the decision with the code arrival cycle minus
-  // link_comp. The channel itself sends its marker on every edge with the next frame number
+  // Each fault-free link is counted at the decision with the code twice the arrival cycle,
+  // less the early bit and link_comp. The channel itself sends its marker on every edge with the next frame number
   // and a running state, and slack flits only in slack cycles.
   logic checked;
 

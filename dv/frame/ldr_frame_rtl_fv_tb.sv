@@ -7,7 +7,7 @@ module ldr_frame_rtl_fv_tb;
 
   parameter int unsigned FrameCycles = 512;
 
-  localparam int Comp = int'(LinkCompReset);
+  localparam int CompCycles = int'(LinkCompReset) / 2;
   localparam int SkewMax = 3;
   localparam int CheckedEdges = 400;
 
@@ -15,6 +15,7 @@ module ldr_frame_rtl_fv_tb;
   logic                                     rst_n;
   logic                                     cluster_run;
   logic       [NumLinks-1:0]                arrive;
+  logic       [NumLinks-1:0]                early;
   ctrl_kind_e [NumLinks-1:0]                kind;
   logic       [NumLinks-1:0][FrameNumW-1:0] frame;
   logic       [NumLinks-1:0][          3:0] state;
@@ -28,6 +29,7 @@ module ldr_frame_rtl_fv_tb;
       .rst_ni       (rst_n),
       .cluster_run_i(cluster_run),
       .arrive_i     (arrive),
+      .early_i      (early),
       .kind_i       (kind),
       .frame_i      (frame),
       .state_i      (state),
@@ -55,6 +57,7 @@ module ldr_frame_rtl_fv_tb;
     rst_n = 1'b0;
     cluster_run = 1'b0;
     arrive = '0;
+    early = '0;
     kind = '{default: CtrlMarker};
     frame = '0;
     state = '0;
@@ -72,6 +75,7 @@ module ldr_frame_rtl_fv_tb;
 
   task automatic drive();
     arrive = '0;
+    early = 3'($urandom_range(7));
     cluster_run = $urandom_range(1);
     if (!u_fv.tbase.running) begin
       // a pair of running remotes on links 0 and 1 to join
@@ -90,7 +94,7 @@ module ldr_frame_rtl_fv_tb;
     aligned = {1'($urandom_range(1)), 2'b11};
     if (u_fv.since == '0) begin
       for (int l = 0; l < 2; l++) begin
-        due[l] = Comp + $urandom_range(2 * SkewMax + 1) - SkewMax;
+        due[l] = CompCycles + $urandom_range(2 * SkewMax + 1) - SkewMax;
       end
     end
     for (int l = 0; l < 2; l++) begin

@@ -1,25 +1,27 @@
 [tasks]
-prove
-phase4096
-phase512
-phase_limit
+silent
+twofaced
+twofaced_limit
+silent512
+twofaced512
 slack_symmetry
 
 [options]
-~phase_limit: mode prove
-phase_limit: mode bmc
-phase_limit: depth 12
-phase_limit: expect fail
+~twofaced_limit: mode prove
+twofaced_limit: mode bmc
+twofaced_limit: depth 16
+twofaced_limit: expect fail
 
 [engines]
-~phase_limit: abc pdr
-phase_limit: smtbmc yices
+~twofaced_limit: abc pdr
+twofaced_limit: smtbmc yices
 
 [script]
-prove: read_slang --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
-phase4096: read_slang -G Unit=64 -G DriftMax=27 -G LateWindow=8 -G LinkPhase=2 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
-phase512: read_slang -G DriftMax=1 -G LinkPhase=12 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
-phase_limit: read_slang -G Unit=64 -G DriftMax=27 -G LateWindow=8 -G LinkPhase=4 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
+silent: read_slang -G Silent=1 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
+twofaced: read_slang -G LinkPhase=6 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
+twofaced_limit: read_slang -G LinkPhase=7 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
+silent512: read_slang -G DriftMax=4 -G Silent=1 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
+twofaced512: read_slang -G DriftMax=4 -G LinkPhase=47 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
 slack_symmetry: read_slang --top ldr_frame_skew_sym_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_sym_fv.sv
 ~slack_symmetry: prep -top ldr_frame_skew_fv
 slack_symmetry: prep -top ldr_frame_skew_sym_fv

@@ -3,14 +3,18 @@ module ldr_frame_skew_fv
   import ldr_pkg::*;
   import ldr_frame_pkg::*;
 #(
-    parameter int Unit = 16,  // model time steps per clock cycle
-    parameter int DriftMax = 7,  // per channel and frame, 0.44 cycles
+    parameter int Unit = 64,  // model time steps per clock cycle
+    parameter int DriftMax = 27,  // per channel and frame, 0.42 cycles
     parameter int SpreadMax = 3,
-    parameter int LateWindow = 2,  // steps before a clock edge where a code may be one more
-    parameter int LinkPhase = 0,  // largest fixed fraction of a cycle in a link delay, in steps
+    parameter int SpreadSteps = SpreadMax * Unit - 1,  // bound checked, one step of rounding kept
+    parameter int LateWindow = 3,  // steps before a sampling edge where a code may be one more
+    parameter int LinkPhase = Unit - 1,  // largest fixed fraction of a cycle in a link delay, in steps
+    parameter bit Silent = 1'b0,  // the fourth channel sends nothing
     localparam int Good = NumChannels - 1,
+    localparam int Half = Unit / 2,
     localparam int StartOffset = SpreadMax * Unit,
     localparam int UnitW = $clog2(Unit),
+    localparam int HalfW = UnitW - 1,
     localparam int PosW = UnitW + 6,
     localparam int PosInitW = UnitW + 3,
     localparam int DriftW = UnitW + 1
@@ -21,7 +25,7 @@ module ldr_frame_skew_fv
     input logic [NumChannels-2:0][DriftW-1:0] drift_i,  // signed steps this frame
     input logic [NumChannels-2:0] fault_valid_i,  // faulty marker in the window
     input logic [NumChannels-2:0][MeasW-1:0] fault_meas_i,  // faulty code at each receiver
-    input logic [NumChannels-2:0][1:0] late_i,  // synchronizer takes a cycle more
+    input logic [NumChannels-2:0][1:0] late_i,  // synchronizer takes a sampling edge more
     input logic [NumChannels-3:0][PosInitW-1:0] start_i,  // channels 1 and 2, SpreadMax early
     input logic [NumChannels-2:0][1:0][UnitW-1:0] link_phase_i  // taken in the first frame
 );
@@ -45,19 +49,19 @@ module ldr_frame_skew_fv
   logic        [    Good-1:0]                       phase_ok;
 
   // QUANTIZED MEASUREMENT
-  // A remote edge t cycles after the local one reads as ceil(t + phase), where the phase is
-  // the fixed fraction of a cycle in the link delay beyond link_comp. Within LateWindow steps
-  // before a local clock edge the synchronizer may take one cycle more.
+  // A remote edge t cycles after the local one reads as ceil(2 (t + phase)) half cycles, where
+  // the phase is the fixed fraction of a cycle in the link delay beyond link_comp. Within
+  // LateWindow steps before a sampling edge of either synchronizer the code may be one more.
   function automatic logic [MeasW-1:0] code(input logic signed [PosW-1:0] local_edge,
                                             input logic signed [PosW-1:0] remote_edge,
                                             input logic late);
     logic signed [ PosW-1:0] distance;
     logic signed [ PosW-1:0] rounded;
-    logic        [UnitW-1:0] fraction;
+    logic        [HalfW-1:0] fraction;
     distance = remote_edge - local_edge;
-    rounded  = (distance + PosW'(Unit - 1)) >>> UnitW;
-    fraction = distance[UnitW-1:0];
-    if (late && ((fraction == '0) || (fraction >= UnitW'(Unit - LateWindow)))) begin
+    rounded  = (distance + PosW'(Half - 1)) >>> HalfW;
+    fraction = distance[HalfW-1:0];
+    if (late && ((fraction == '0) || (fraction >= HalfW'(Half - LateWindow)))) begin
       rounded = rounded + 1'b1;
     end
     return rounded[MeasW-1:0];
@@ -122,7 +126,7 @@ module ldr_frame_skew_fv
     end
     for (int i = 0; i < Good; i++) begin
       phase_ok[i] = (link_phase_i[i][0] <= UnitW'(LinkPhase)) &&
-                    (link_phase_i[i][1] <= UnitW'(LinkPhase));
+                    (link_phase_i[i][1] <= UnitW'(LinkPhase)) && (!Silent || !fault_valid_i[i]);
     end
     highest = edge_q[0];
     lowest  = edge_q[0];
@@ -136,15 +140,15 @@ module ldr_frame_skew_fv
   drift_bound :
   assume property (@(posedge clk_i) &drift_ok);
 
-  // Any start with the edges within SpreadMax cycles, so the bound is shown to be inductive.
+  // Any start with the edges within SpreadSteps, so the bound is shown to be inductive.
   start_bound :
-  assume property (@(posedge clk_i) &start_ok && (start_high - start_low <= PosInitW'(StartOffset)));
+  assume property (@(posedge clk_i) &start_ok && (start_high - start_low <= PosInitW'(SpreadSteps)));
 
   phase_bound :
   assume property (@(posedge clk_i) &phase_ok);
 
-  // Frame edges of the fault-free channels stay within three cycles of each other.
+  // Frame edges of the fault-free channels stay within SpreadSteps of each other.
   skew_bound :
-  assert property (@(posedge clk_i) first_q || (spread <= PosW'(SpreadMax * Unit)));
+  assert property (@(posedge clk_i) first_q || (spread <= PosW'(SpreadSteps)));
 
 endmodule

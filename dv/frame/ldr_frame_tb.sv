@@ -10,7 +10,7 @@ module ldr_frame_tb;
   // SETTINGS
   localparam int NumCh = NumChannels;
   localparam longint NominalFs = 2083333;  // 480 MHz
-  localparam int LinkDelay = LinkCompReset;
+  localparam int LinkDelay = int'(LinkCompReset) / 2;
   localparam real SpreadLimit = 3.0;
   localparam int SyncLimitFrames = 8;
   localparam int WatchdogFrames = 64;
@@ -34,6 +34,7 @@ module ldr_frame_tb;
     logic [FrameNumW-1:0] frame;
     logic [3:0]           state;
     logic [SubframeW-1:0] subframe;
+    bit                   early;
   } event_t;
 
   string                                 scenario;
@@ -48,6 +49,9 @@ module ldr_frame_tb;
   longint                                release_fs      [NumCh];
   int                                    ppm             [NumCh];
   int                                    extra           [NumCh] [   NumCh];
+  longint                                link_phase_fs   [NumCh] [   NumCh];
+  real                                   phase_low;
+  real                                   phase_high;
   bit                                    configured;
   bit                                    trace;
   int                                    trace_ch;
@@ -111,6 +115,9 @@ module ldr_frame_tb;
     fault_ch = NumCh - 1;
     join_ch = -1;
     foreach (extra[s, d]) extra[s][d] = 0;
+    if (!$value$plusargs("phaselow=%f", phase_low)) phase_low = 0.0;
+    if (!$value$plusargs("phasehigh=%f", phase_high)) phase_high = phase_low;
+    set_link_phases();
     for (int k = 0; k < NumCh; k++) begin
       ppm[k] = $urandom_range(200) - 100;
       phase_fs[k] = longint'($urandom_range(1000000)) * NominalFs / 1000000 + 1;
@@ -147,7 +154,7 @@ module ldr_frame_tb;
         attack = AttackRandom;
         join_ch = 1;
       end
-      "sweep", "sweep_twofaced": begin
+      "sweep", "sweep_twofaced", "sweep_silent": begin
         if (!$value$plusargs("signs=%d", signs)) signs = 0;
         for (int k = 0; k < NumCh; k++) begin
           ppm[k] = signs[k] ? -100 : 100;
@@ -156,6 +163,7 @@ module ldr_frame_tb;
           fault_mode = FaultTwoFaced;
           attack = AttackSpread;
         end
+        if (scenario == "sweep_silent") fault_mode = FaultSilent;
       end
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
@@ -170,8 +178,8 @@ module ldr_frame_tb;
     end
     hold_reset = '0;
     configured = 1'b1;
-    $display("%s: F=%0d seed=%0d ppm %0d %0d %0d %0d", scenario, FrameCycles, seed, ppm[0], ppm[1],
-             ppm[2], ppm[3]);
+    $display("%s: F=%0d seed=%0d ppm %0d %0d %0d %0d, link phases %0.3f and %0.3f", scenario,
+             FrameCycles, seed, ppm[0], ppm[1], ppm[2], ppm[3], phase_low, phase_high);
   end
 
   // CLOCKS, RESETS AND DUTS
@@ -288,6 +296,7 @@ module ldr_frame_tb;
 
       initial begin
         mk[l].arrive = 1'b0;
+        mk[l].early = 1'b0;
         mk[l].kind = CtrlBeacon;
         mk[l].frame = '0;
         mk[l].state = '0;
@@ -311,6 +320,7 @@ module ldr_frame_tb;
                 queue[k][l][0].subframe, u_dut.pos_q, u_dut.mode_q);
           end
           mk[l].arrive <= 1'b1;
+          mk[l].early <= queue[k][l][0].early;
           mk[l].kind <= queue[k][l][0].kind;
           mk[l].frame <= queue[k][l][0].frame;
           mk[l].state <= queue[k][l][0].state;
@@ -384,24 +394,43 @@ module ldr_frame_tb;
     end
   end
 
+  // LINK PHASES
+  // Each direction of a link lags by its own fraction of a cycle. A direction towards a higher
+  // channel number takes phase_high and one towards a lower number phase_low, so that one
+  // channel reads a common neighbour late and another reads it early.
+  task automatic set_link_phases();
+    for (int src = 0; src < NumCh; src++) begin
+      for (int dst = 0; dst < NumCh; dst++) begin
+        link_phase_fs[src][dst] = longint'(((dst > src) ? phase_high : phase_low) * real'(NominalFs));
+      end
+    end
+  endtask
+
   // LINK DELIVERY
-  // The remote edge is sampled at the first local clock edge at or after it, so the code seen is
-  // ceil(t). Close to a local edge the synchronizer may take one cycle more.
+  // The remote edge, late by the link phase, is sampled at the first local clock edge of either
+  // kind at or after it, so the code seen is ceil(2 (t + p)) half cycles. Close to a sampling
+  // edge the synchronizer may take half a cycle more. A falling edge shows as an arrival in
+  // the next cycle with the early bit.
   task automatic send(int src, int dst, longint edge_fs, ctrl_kind_e kind,
                       logic [FrameNumW-1:0] frame, logic [3:0] state,
                       logic [SubframeW-1:0] subframe);
     longint first;
     longint margin;
+    longint half_fs;
+    longint seen_fs;
     event_t item;
     int     link;
-    if (edge_fs <= phase_fs[dst]) begin
+    half_fs = period_fs[dst] / 2;
+    seen_fs = edge_fs + link_phase_fs[src][dst];
+    if (seen_fs <= phase_fs[dst]) begin
       first = 0;
     end else begin
-      first = (edge_fs - phase_fs[dst] + period_fs[dst] - 1) / period_fs[dst];
+      first = (seen_fs - phase_fs[dst] + half_fs - 1) / half_fs;
     end
-    margin = phase_fs[dst] + first * period_fs[dst] - edge_fs;
-    if ((margin < period_fs[dst] / 10) && ($urandom_range(1) == 1)) first++;
-    item.cycle = first + LinkDelay + extra[src][dst];
+    margin = phase_fs[dst] + first * half_fs - seen_fs;
+    if ((margin < half_fs / 10) && ($urandom_range(1) == 1)) first++;
+    item.cycle = (first + 1) / 2 + LinkDelay + extra[src][dst];
+    item.early = first[0];
     item.kind = kind;
     item.frame = frame;
     item.state = state;
@@ -416,6 +445,7 @@ module ldr_frame_tb;
     int     link;
     link = (fault_ch - dst - 1 + NumCh) % NumCh;
     item.cycle = cycle;
+    item.early = 1'($urandom_range(1));
     item.kind = kind;
     item.frame = frame;
     item.state = state;

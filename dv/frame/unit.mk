@@ -12,6 +12,9 @@ FRAME_CASES_512 := clean:1 clean:2 clean:3 clean:4 silent:5 silent:6 twofaced:7 
                    spread:9 circle:10 skewed:11 latejoin:12 latejoin_twofaced:13
 FRAME_CASES_4096 := circle:21 twofaced:22
 FRAME_REC_CASES := record_hold record_markers record_expire coarse_jump lonely
+# scenario:low:high link phases of the 4,096-cycle runs at every rate sign combination
+FRAME_PHASE_CASES := sweep_silent:0:0.95 sweep_silent:0.95:0 sweep_silent:0.45:0.95 \
+                     sweep_twofaced:0:0.09 sweep_twofaced:0.09:0
 
 .PHONY: test-frame formal-frame lint-frame
 TESTS += test-frame
@@ -26,15 +29,17 @@ lint-frame:
 	$(VLINT) --top-module ldr_frame_lint -GFrameCycles=512 $(FRAME_LINT)
 	$(SLANG) -q --top ldr_frame_lint $(FRAME_LINT)
 
-# The skew proof steps all three fault-free clocks one frame at a time. The locked proofs
-# check the frame clock RTL cycle by cycle against its reference, by 8-step induction.
-# skew_phase_limit must find its counterexample, a known limit of the skew bound.
+# The skew proof steps all three fault-free clocks one frame at a time, with a phase for each
+# link direction. The locked proofs check the frame clock RTL cycle by cycle against its
+# reference, by 8-step induction. skew_twofaced_limit must find its counterexample, the
+# phase at which the bound is lost with a two-faced channel.
 formal-frame:
 	@mkdir -p $(FRAME_DIR)
-	$(SBY) -f -d $(FRAME_DIR)/skew_proof dv/frame/ldr_frame_skew.sby prove
-	$(SBY) -f -d $(FRAME_DIR)/skew_phase4096 dv/frame/ldr_frame_skew.sby phase4096
-	$(SBY) -f -d $(FRAME_DIR)/skew_phase512 dv/frame/ldr_frame_skew.sby phase512
-	$(SBY) -f -d $(FRAME_DIR)/skew_phase_limit dv/frame/ldr_frame_skew.sby phase_limit
+	$(SBY) -f -d $(FRAME_DIR)/skew_silent dv/frame/ldr_frame_skew.sby silent
+	$(SBY) -f -d $(FRAME_DIR)/skew_twofaced dv/frame/ldr_frame_skew.sby twofaced
+	$(SBY) -f -d $(FRAME_DIR)/skew_twofaced_limit dv/frame/ldr_frame_skew.sby twofaced_limit
+	$(SBY) -f -d $(FRAME_DIR)/skew_silent512 dv/frame/ldr_frame_skew.sby silent512
+	$(SBY) -f -d $(FRAME_DIR)/skew_twofaced512 dv/frame/ldr_frame_skew.sby twofaced512
 	$(SBY) -f -d $(FRAME_DIR)/slack_symmetry dv/frame/ldr_frame_skew.sby slack_symmetry
 	$(SBY) -f -d $(FRAME_DIR)/locked512 dv/frame/ldr_frame_rtl.sby locked512
 	$(SBY) -f -d $(FRAME_DIR)/locked4096 dv/frame/ldr_frame_rtl.sby locked4096
@@ -102,3 +107,9 @@ test-frame: $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb \
 	    $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +scenario=$$c +signs=$$s \
 	      +seed=$$((30 + s)) +frames=12 \
 	      $(call COV_FILE,$(FRAME_DIR)/f4096/$${c}_$$s.dat) | grep -v '^- '; done; done
+	@set -eo pipefail; for s in 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15; do \
+	  for c in $(FRAME_PHASE_CASES); do \
+	    p=$${c#*:}; $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +scenario=$${c%%:*} +signs=$$s \
+	      +seed=$$((50 + s)) +frames=12 +phaselow=$${p%:*} +phasehigh=$${p#*:} \
+	      $(call COV_FILE,$(FRAME_DIR)/f4096/phase_$${c%%:*}_$${p%:*}_$$s.dat) | grep -v '^- '; \
+	done; done

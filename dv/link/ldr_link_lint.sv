@@ -25,6 +25,7 @@ module ldr_link_lint
     output logic                 rd_ok_o,
 
     output logic                       arrive_o,
+    output logic                       early_o,
     output ctrl_kind_e                 kind_o,
     output logic       [FrameNumW-1:0] marker_frame_o,
     output logic       [          3:0] state_o,
@@ -61,6 +62,7 @@ module ldr_link_lint
   assign rd_data_o = rx.rd_data;
   assign rd_ok_o = rx.rd_ok;
   assign arrive_o = marker.arrive;
+  assign early_o = marker.early;
   assign kind_o = marker.kind;
   assign marker_frame_o = marker.frame;
   assign state_o = marker.state;

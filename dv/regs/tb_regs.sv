@@ -44,7 +44,7 @@ module tb_regs
   function automatic void build_map();
     add("ID", 'h000, 1, Ro, 0, 32'h4c44_5243, '1);
     add("VERSION", 'h004, 1, Ro, 0, 32'h0001_0000, '1);
-    add("LINK_COMP", 'h040, 1, Rw, 0, 32'h0011_1111, 32'h003f_3f3f);
+    add("LINK_COMP", 'h040, 1, Rw, 0, 32'h0022_2222, 32'h007f_7f7f);
     add("SCRUB", 'h044, 1, Rw, 0, 32'h0000_0001, 32'h0000_0031);
     add("REBUILD_RATE", 'h048, 1, Rw, 0, 32'h0000_0006, 32'h0000_000f);
     add("ACCUSE", 'h04c, 1, Rw, 0, 32'h0004_0010, 32'h000f_ffff);
@@ -850,7 +850,7 @@ module tb_regs
     expect_result("first access after reset", result, ApbOkay);
     if (value != 32'h6) fail("first read after reset");
     apb_read('h040, value, result);
-    if (value != 32'h0011_1111) fail("LINK_COMP after reset");
+    if (value != 32'h0022_2222) fail("LINK_COMP after reset");
     $display("PASS regs_core_reset");
   endtask
 

@@ -330,7 +330,7 @@ package ldr_tb_fault_pkg;
     map = {};
     map.push_back('{"ID", RegId, 1, AccessRo, 32'h4c44_5243, 32'hffff_ffff});
     map.push_back('{"VERSION", RegVersion, 1, AccessRo, 32'h0001_0000, 32'hffff_ffff});
-    map.push_back('{"LINK_COMP", RegLinkComp, 1, AccessRw, 32'h0011_1111, 32'h003f_3f3f});
+    map.push_back('{"LINK_COMP", RegLinkComp, 1, AccessRw, 32'h0022_2222, 32'h007f_7f7f});
     map.push_back('{"SCRUB", RegScrub, 1, AccessRw, 32'h0000_0001, 32'h0000_0031});
     map.push_back('{"REBUILD_RATE", RegRebuildRate, 1, AccessRw, 32'h0000_0006, 32'h0000_000f});
     map.push_back('{"ACCUSE", RegAccuse, 1, AccessRw, 32'h0004_0010, 32'h000f_ffff});

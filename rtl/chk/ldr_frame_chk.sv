@@ -43,9 +43,9 @@ module ldr_frame_chk
     high = (code[0] < code[1]) ? code[1] : code[0];
     high = (high < code[2]) ? high : code[2];
     median = (low > high) ? low : high;
-    if (median >= 2) begin
+    if (median >= ((&meas_valid) ? 3 : 2)) begin
       expected = 2'd2;
-    end else if (median <= -1) begin
+    end else if (median <= ((&meas_valid) ? -2 : -1)) begin
       expected = 2'd0;
     end else begin
       expected = 2'd1;
