@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed against the requirements before design work started, and it was
 reviewed a second time after the first fixes. Every case below was worked through the
-plan step by step and held. The plan was then fixed as shown. Cases 17 to 26 were
+plan step by step and held. The plan was then fixed as shown. Cases 17 to 27 were
 found later, in the landed RTL and at integration, and were fixed the same way.
 
 .. list-table::
@@ -240,6 +240,21 @@ found later, in the landed RTL and at integration, and were fixed the same way.
        slack cycles.
      - test-axi ``axi_wr_backpressure``; test-top ``top_wb_lost_scrub`` and
        ``top_wb_lost_rebuild``
+   * - 27
+     - With whole-cycle arrival codes the edge spread is about 2.82 cycles plus the
+       difference of two link phases, which nothing bounds. A silent fourth channel and
+       phases 0 and 0.95 give 3.77 cycles, past the 3-cycle target and past the skew
+       that ``D`` = 22 allows, so a share misses release at one channel.
+     - critical
+     - Arrival codes in half cycles from a second synchronizer on the falling edge,
+       ``LINK_COMP`` in half cycles, and a dead band of half a cycle each side when a
+       link is missing and a whole cycle each side when all three are measured. A
+       narrower band with a two-faced channel lets two close channels overtake each
+       other in turn. Not met with a two-faced channel on links whose phase is more
+       than 6/64 cycle past a half-cycle step (3.05 cycles at 10/64, unbounded near 1/2).
+     - formal-frame ``silent`` over every phase and ``twofaced`` up to 6/64, with
+       ``twofaced_limit`` finding the miss at 7/64; test-frame phase runs at every rate
+       sign combination
 
 During a rebuild one channel is erased, so a further arbitrary fault is detected but
 cannot always be masked. This is outside the single-fault hypothesis, and the design

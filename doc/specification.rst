@@ -754,42 +754,80 @@ rebuilt, a further fault is detected (erasure mode) but cannot always be masked.
 Frame skew bound
 ----------------
 
-Frame edges of fault-free channels must stay within 3 cycles of each other. We prove this
-in two parts (:doc:`units/frame`, section Proofs). A frame-level model of three fault-free
-channels around the RTL median rule shows that edges within 3 cycles are within 3 cycles
-again one frame later, whatever the faulty channel sends. An induction on one frame clock
-RTL shows that a locked channel takes exactly the step the model assumes from the markers
-it receives, and sends its own marker as the model assumes. Both proofs are unbounded. The
-RTL proof runs at ``FrameCycles`` = 512 and 4,096, and the model at the drift of both.
-Together they give the bound for every frame after the first one in which all fault-free
-channels are locked with their edges within 3 cycles.
+Frame edges of fault-free channels must stay within 3 cycles of each other. The locked
+rule that holds them there works on arrival codes in half cycles.
 
-The proofs take the following as given:
+* Each link samples the marker toggle on both core clock edges. The first sampling edge at
+  or after the toggle gives the code, so a remote edge ``t`` cycles after the local one
+  reads as ``m = ceil(2 (t + p))`` half cycles, where ``p`` is the fixed fraction of a
+  cycle by which the link delay exceeds ``LINK_COMP``.
+* ``LINK_COMP`` is programmed in half cycles per link and survives a restart. Its reset
+  value of 34 half cycles is the delay of the reference PHY at ``p`` = 0.
+* With all three links measured, the slack is 2 for a median of +3 or more, 0 for -2 or
+  less, and 1 otherwise. With a link missing (counted as 0), the slack is 2 for a median
+  of +2 or more, 0 for -1 or less, and 1 otherwise.
+
+The wide band with three codes is needed because a two-faced channel can push the channel
+between the other two to either side. With a band of half a cycle each side, two close
+channels then overtake each other in turn, moving by nearly a cycle a frame, and the third
+channel falls behind by up to the drift. A missing link means the faulty channel is silent
+at this receiver, and the narrow band is then safe.
+
+We prove the bound in two parts (:doc:`units/frame`, section Proofs). A frame-level model
+of three fault-free channels around the RTL slack rule shows that edges within 3 cycles are
+within 3 cycles again one frame later. An induction on one frame clock RTL shows that a
+locked channel takes exactly the step the model assumes from the markers it receives, and
+sends its own marker as the model assumes. Both proofs are unbounded, so the bound holds
+for every frame after the first one in which all fault-free channels are locked with their
+edges within 3 cycles. The model takes an independent phase for each direction of each
+link and has the following results at 4,096 cycles a frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fourth channel
+     - link phase ``p``
+     - result
+   * - silent
+     - every phase from 0 to 63/64 cycle
+     - proved, 3 cycles
+   * - two-faced
+     - up to 6/64 cycle
+     - proved, 3 cycles
+   * - two-faced
+     - 7/64 cycle and more
+     - not met, 3.05 cycles at 10/64 one frame after a start within 3 cycles
+   * - two-faced
+     - 31/64 cycle
+     - not met and not bounded, 6.4 cycles after 56 frames from aligned edges
+
+At 512 cycles a frame the two-faced bound is proved for phases up to 47/64 cycle. The
+proofs take the following as given:
 
 * Each oscillator is within ±100 ppm, so a channel drifts by at most 0.41 cycles in a
   4,096-cycle frame.
-* A marker sent at a remote edge ``t`` cycles after the local edge arrives
-  ``L + ceil(t + p)`` cycles after the local edge, where ``L`` is the link's
-  ``link_comp`` and ``p`` is a fixed fraction of a cycle. When ``t + p`` is within 1/8 cycle
-  below a whole cycle, it may arrive one cycle later. The bound is proved for ``p`` up to
-  2/64 cycle at 4,096 cycles a frame and up to 12/16 at 512. From ``p`` = 3/64 at 4,096
-  the model finds edges more than 3 cycles apart.
+* The marker of a fault-free channel reaches the phase detector
+  ``LINK_COMP / 2 + ceil(2 (t + p)) / 2`` cycles after the local edge. Within 3/64 cycle
+  before a sampling edge it may be seen on the next one.
 * A marker of a fault-free channel arrives once, with its fields as sent.
 * At most one channel is faulty. Its markers may arrive at any time with any fields, and
   differently on each of its links (a two-faced sender).
 
-The link RTL is checked for the third point and for ``L`` by a BMC of depth 24, at 16
+The model works in steps of 1/64 cycle. A real phase or edge lies between two steps, and
+its code is the code of the step below or one more, which the 3/64-cycle capture window of
+the model allows. The model therefore covers every phase between its steps, and it proves
+the spread to be at most 191 steps, so that the real spread is below 3 cycles.
+
+The link RTL is checked for the third point and for the delay by a BMC of depth 24, at 16
 cycles a frame and a 2-cycle PHY (``make formal-link-marker``). With the receive clock
 equal to the core clock, a marker whose flit reaches a receiver in sync arrives exactly
 once, with its fields, 6 cycles plus the PHY latency after the sender's edge cycle, and
-nothing else arrives. With the 12-cycle PHY this is 18 cycles. In the real link the receive
-half runs on the PHY's recovered clock, which lags the sender's core clock by some
-fraction ``φ`` of a cycle, and the marker then arrives ``17 + ceil(t + φ)`` cycles after
-the local edge. So ``L`` is 17, as ``LinkCompReset`` and the link testbench (17 cycles, 18
-at some phases) give, and ``p`` is ``φ``.
+nothing else arrives. With the 12-cycle PHY this is 18 cycles, which gives the reset value
+of 34 half cycles at ``p`` = 0.
 
-Note that ``φ`` depends on the PHY and the line, and nothing in this design bounds it. The
-skew bound is therefore proved only for links whose recovered clock is within 2/64 cycle
-(65 ps) of the sender's clock phase, and the four-channel frame testbench covers only
-``p`` = 0. The start and late join are checked by simulation only, and no proof holds more
-than one frame clock RTL instance.
+Note that ``p`` depends on the PHY and the line, and nothing in this design bounds it. Half
+a cycle of it can be taken out with ``LINK_COMP``, but the rest cannot, because one
+direction of a link cannot be told from the other. With a two-faced channel the 3-cycle
+bound is therefore met only on links whose phase is at most 6/64 cycle (195 ps) past a
+half-cycle step, with ``LINK_COMP`` programmed to that step. The start and late join are checked by simulation only, and no proof holds
+more than one frame clock RTL instance.

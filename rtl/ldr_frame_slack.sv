@@ -5,7 +5,7 @@ module ldr_frame_slack
     parameter int unsigned MeasW = 6
 ) (
     input  logic [NumLinks-1:0]            valid_i,
-    input  logic [NumLinks-1:0][MeasW-1:0] meas_i,  // half cycles
+    input  logic [NumLinks-1:0][MeasW-1:0] meas_i,   // half cycles
     output logic [         1:0]            slack_o
 );
 

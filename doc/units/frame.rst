@@ -76,24 +76,57 @@ inactive values in reset.
 Locked rule
 -----------
 
-Each link measures the arrival of a remote edge (a marker, or a beacon with sub-frame
-index 0, from a sender in state 2 to 4) against the local edge:
-``m = phase - cfg.link_comp[l]``. The phase is the position in the first half of the
-frame and the distance to the next edge (negative) in the second half, so an early
-marker is measured against the edge it belongs to. With ``link_comp`` equal to the link
-delay, a remote edge ``t`` cycles after the local one reads as ``m = ceil(t)``.
+The link samples its marker toggle on both clock edges (``ldr_sync_half``). The first of
+the two synchronizer outputs to change gives the arrival, and ``marker.early`` is set
+when the falling-edge one saw it, which means the toggle was sampled half a cycle before
+the cycle that ``arrive`` shows. Each link measures the arrival of a remote edge (a marker,
+or a beacon with sub-frame index 0, from a sender in state 2 to 4) against the local edge,
+in half cycles:
 
-An arrival counts only when ``m`` is within ±8 codes and its frame number is the local
-one (one more for an arrival before the local edge). The window covers the 3-cycle skew
-budget with margin, and because the phase is a full-width signed number a faulty marker
-far away is simply outside it and never wraps in. A link without a counted arrival
-reads 0.
+``m = 2 phase - early - cfg.link_comp[l]``
 
-At position 96, past the last arrival any compensation up to 63 can accept, the slack of
-the current frame is chosen from the median of the three codes: 2 for a median of +2 or
-more, 0 for -1 or less, 1 otherwise. ``ldr_frame_slack`` does this as two majority votes,
-since the median of three is at least a value exactly when two of the codes are. The
-number of counted links is the channel's support.
+The phase is the position in the first half of the frame and the distance to the next edge
+(negative) in the second half, so an early marker is measured against the edge it belongs
+to. With ``link_comp`` equal to the link delay in half cycles, a remote edge ``t`` cycles
+after the local one reads as ``m = ceil(2 t)``.
+
+An arrival counts only when ``m`` is within ±16 codes (±8 cycles) and its frame number is
+the local one (one more for an arrival before the local edge). The window covers the
+3-cycle skew budget with margin, and because the phase is a full-width signed number a
+faulty marker far away is simply outside it and never wraps in. A link without a counted
+arrival reads 0.
+
+At position 96, past the last arrival that any compensation up to 127 half cycles can
+accept, the slack of the current frame is chosen from the median of the three codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - links counted
+     - slack 2 (stretch)
+     - slack 0 (shrink)
+     - dead band
+   * - 3
+     - median +3 or more
+     - median -2 or less
+     - -1 to +2, a cycle each side
+   * - 0 to 2
+     - median +2 or more
+     - median -1 or less
+     - 0 and +1, half a cycle each side
+
+``ldr_frame_slack`` does this as two majority votes, since the median of three is at least
+a value exactly when two of the codes are. The number of counted links is the channel's
+support.
+
+The narrow band alone would be better for the spread, but a two-faced channel defeats it.
+It can give the channel between the other two the vote it needs to move either way. With
+half a cycle each side, two fault-free channels less than a cycle apart can then be made to
+overtake each other in turn, while the third moves by only a cycle a frame less its drift
+and falls behind. With a cycle each side this needs the drift of a frame plus twice the
+link phase to exceed a cycle, which at 4,096 cycles a frame takes a phase above about 6/64
+cycle. With a link missing, the codes counted are from fault-free
+channels, and the narrow band holds the edges within 3 cycles at every link phase.
 
 Initial synchronization
 -----------------------
@@ -210,7 +243,7 @@ Constants
    * - name
      - value
    * - measurement window
-     - ±8 codes
+     - ±16 codes (±8 cycles)
    * - slack decision
      - position 96
    * - listen time
@@ -232,11 +265,14 @@ Verification
 ------------
 
 The testbench (``dv/frame``) runs four frame clocks on separate oscillators with
-``timeprecision 1fs``. A link model delivers each marker or beacon at the first receiving
-clock edge at or after the sending edge plus ``LinkCompReset`` cycles, and one cycle later
-with probability 1/2 when the sending edge falls within a tenth of a cycle of a receiving
-edge. Per-direction extra delays model a channel whose markers arrive early at one
-neighbour and late at another. The faulty channel is either silent (links not aligned),
+``timeprecision 1fs``. A link model delays each marker or beacon by ``LinkCompReset`` half
+cycles plus the phase of its link direction, and delivers it at the first receiving clock
+edge of either kind at or after that time, a falling edge showing as an arrival in the next
+cycle with ``early`` set. When the time falls within a tenth of a half cycle of an edge,
+the next edge takes it with probability 1/2. A direction towards a higher channel number
+has the phase ``+phasehigh`` and one towards a lower number ``+phaselow``, so that two
+channels read a common neighbour with different phases. Per-direction extra delays model a
+channel whose markers arrive early at one neighbour and late at another. The faulty channel is either silent (links not aligned),
 two-faced (random codes in and around the window, or the spreading attack that shows the
 earliest fault-free channel -8 and the latest +8), or the circle case. Every run checks
 spread and frame sequence against the targets. A model of the fault unit raises each
@@ -312,53 +348,66 @@ frame from the first frame in which every fault-free channel is locked with its 
 within 3 cycles.
 
 **Skew model.** ``ldr_frame_skew_fv`` keeps the edges of the three fault-free channels in
-steps of ``1/Unit`` cycle, relative to channel 0. In each frame:
+steps of 1/64 cycle, relative to channel 0. Each direction of each link has its own fixed
+phase ``p`` of 0 to ``LinkPhase`` steps, chosen freely in the first frame. In each frame:
 
 * every channel drifts by any amount up to ``DriftMax`` steps, chosen again every frame;
 * a fault-free link reads a remote edge ``t`` cycles after the local one as
-  ``ceil(t + p)``, where ``p`` is a fixed fraction of a cycle of that link (at most
-  ``LinkPhase`` steps), and one more when ``t + p`` lies within ``LateWindow`` steps before
-  a whole cycle;
-* the faulty channel's code at each receiver is any 5-bit value, or missing;
+  ``ceil(2 (t + p))`` half cycles, and one more when ``t + p`` lies within ``LateWindow``
+  steps before a sampling edge of either synchronizer;
+* the faulty channel's code at each receiver is any 6-bit value, or missing, and with
+  ``Silent`` set it is always missing;
 * each channel's next edge moves by its slack minus one cycle plus its drift.
 
-The start is any set of edges within 3 cycles of each other, so the bound is proved to be
-inductive and not only reachable from one start. The property is the concurrent assertion
-``skew_bound``, which ``make test-frame`` also runs in Verilator over 200,000 random frames.
+The start is any set of edges within 191 steps of each other, so the bound is proved to be
+inductive and not only reachable from one start. The property ``skew_bound`` is a spread of
+at most 191 steps. The steps are a quantization of continuous time. A real edge or phase
+lies between two steps, and its code is either the code of the step below or one more.
+``LateWindow`` is 3 steps, which gives the model that choice for the rounding of the edge
+and of the phase and leaves one step for the synchronizer. A real spread is at most one step
+more than the model's, so 191 steps in the model is below 3 cycles in the design. ``make
+test-frame`` also runs the model in Verilator over 200,000 random frames, once with a
+two-faced channel at phases up to 6/64 and once with a silent channel at any phase.
 
 .. list-table::
    :header-rows: 1
 
    * - task
-     - step
+     - fourth channel
      - drift per frame
-     - link phase, capture window
+     - link phase
      - engine
      - result
-   * - ``prove``
-     - 1/16
-     - 7/16 (4,096-cycle frame)
-     - 0, 2/16
-     - abc pdr
-     - proved, unbounded, 9 s
-   * - ``phase4096``
-     - 1/64
+   * - ``silent``
+     - silent
      - 27/64 (4,096-cycle frame)
-     - up to 2/64, 8/64
+     - every phase, 0 to 63/64
      - abc pdr
-     - proved, unbounded, 29 s
-   * - ``phase512``
-     - 1/16
-     - 1/16 (512-cycle frame)
-     - up to 12/16, 2/16
-     - abc pdr
-     - proved, unbounded, 8 s
-   * - ``phase_limit``
-     - 1/64
+     - proved, unbounded, 49 s
+   * - ``twofaced``
+     - any, including two-faced
      - 27/64
-     - up to 4/64, 8/64
-     - smtbmc yices, depth 12
-     - counterexample expected and found, spread 3.02 cycles after 3 frames, 1 s
+     - up to 6/64
+     - abc pdr
+     - proved, unbounded, 143 s
+   * - ``twofaced_limit``
+     - any
+     - 27/64
+     - up to 7/64
+     - smtbmc yices, depth 16
+     - counterexample expected and found, 192 steps after 1 frame, 1 s
+   * - ``silent512``
+     - silent
+     - 4/64 (512-cycle frame)
+     - every phase
+     - abc pdr
+     - proved, unbounded, 48 s
+   * - ``twofaced512``
+     - any
+     - 4/64
+     - up to 47/64
+     - abc pdr
+     - proved, unbounded, 63 s
    * - ``slack_symmetry``
      - ``ldr_frame_slack`` alone
      -
@@ -366,27 +415,30 @@ inductive and not only reachable from one start. The property is the concurrent 
      - abc pdr
      - proved, under 1 s
 
-The times were taken on a shared machine and were up to twice as long under load.
+The times were taken on a shared machine under load. A drift of 27/64 cycle is more than
+the 0.41 cycles that 100 ppm gives over a 4,096-cycle frame with 2 slack cycles, and 4/64 is
+more than the 0.05 cycles of a 512-cycle frame. ``twofaced_limit`` keeps the first phase
+at which the bound is lost in the flow, and it fails its target if the counterexample
+disappears. ``slack_symmetry`` shows that the slack does not depend on which link carries
+which code, so the model may put the faulty channel on link 2 of every receiver.
 
-A drift of 7/16 or 27/64 cycle is more than the 0.41 cycles that 100 ppm gives over a
-4,096-cycle frame with 2 slack cycles, and 1/16 is more than the 0.05 cycles of a 512-cycle
-frame. The margin is small. With a link phase of 3/64 (or 1/16 at the coarser step) the
-bound fails at 4,096 cycles a frame, and at 512 it fails from a phase of 13/16.
-``phase_limit`` keeps the counterexample in the flow as a known limit, and it fails its
-target if the counterexample disappears. ``slack_symmetry`` shows that the slack does not
-depend on which link carries which code, so the model may put the faulty channel on link 2
-of every receiver.
+Beyond 6/64 the two-faced bound is a miss. We ran the model by hand as a BMC (not in any
+make target) to measure it. At 10/64 the spread reaches 3.05 cycles one frame after a start
+within 3 cycles. At phases up to 31/64 it has no bound, and it passes 6.4 cycles after 56
+frames from aligned edges. The same runs with the narrow band in every case (the plan's
+rule) were worse: with a two-faced channel the bound failed at every phase, including 0.
 
 **Locked proof.** The harness ``ldr_frame_rtl_fv`` holds one ``ldr_frame`` with
-``cfg.link_comp`` at ``LinkCompReset`` (``L`` = 17) and a reference of the locked rule
+``cfg.link_comp`` at ``LinkCompReset`` (34 half cycles, ``L`` = 17) and a reference of the locked rule
 written from this page. The reference has its own cycle count since the last edge, its
 own copy of the three held codes, and its own median and dead band. Its environment is as
 follows:
 
 * Links 0 and 1 stand for fault-free channels. While the channel runs, each delivers
   exactly one marker a frame, with the local frame number and a running state, between
-  ``L - 3`` and ``L + 4`` cycles after the local edge. This is any remote edge within 3
-  cycles, in any order and with any drift from frame to frame, plus the synchronizer cycle.
+  ``L - 3`` and ``L + 4`` cycles after the local edge, with either value of ``early``.
+  This is any remote edge within 3 cycles, in any order and with any drift from frame to
+  frame, plus the synchronizer cycle.
 * Link 2 is free in every cycle (arrivals, kind, frame number, state, sub-frame and
   ``aligned``), which covers a two-faced channel.
 * Before the channel locks, every input is free. The reference starts at the first locked
@@ -397,8 +449,8 @@ From that edge on, the proof shows the following at 512 and at 4,096 cycles a fr
 * every frame lasts exactly ``FrameCycles - 1`` cycles plus the slack the reference chose,
   and the channel never leaves the locked state;
 * the slack decided at position 96 equals the reference's median rule on the held codes;
-* at the decision, links 0 and 1 are counted with the code arrival cycle minus
-  ``link_comp``, and link 2 is either missing or within ±8 codes;
+* at the decision, links 0 and 1 are counted with the code twice the arrival cycle, less
+  ``early`` and ``link_comp``, and link 2 is either missing or within ±16 codes;
 * the channel sends its marker in every edge cycle and in no other, with state 3 or 4 and
   a frame number one more than at the last edge, and it sends slack flits exactly in the
   slack cycles.
@@ -407,9 +459,7 @@ It is an 8-step induction (smtbmc with yices), so it holds at any depth. Each ta
 a few seconds. A set of invariants ties the design's position, slack and measurements to the
 reference and makes the properties inductive. ``ldr_frame_rtl_fv_tb`` runs the same
 harness in Verilator through a join, a lock and 400 locked frames, to show that the
-assumptions leave room for long runs. Moving the ahead threshold of ``ldr_frame_slack`` to
-+3, narrowing the window of ``ldr_frame_rx`` by one code, sending the marker one cycle
-late or counting frames by two makes the induction fail.
+assumptions leave room for long runs.
 
 **Link proof.** ``ldr_link_marker_formal`` loops one ``ldr_link`` back through a PHY
 delay line, with the receive clock equal to the core clock, and drives its time base as a
@@ -419,9 +469,11 @@ after the sender's edge cycle, with its kind, frame number and state, and that n
 else arrives. This is a BMC of depth 24 (abc bmc3) at 16 cycles a frame and a 2-cycle
 PHY, which takes about a minute. A cover reaches a checked arrival in 19 steps, so the BMC
 covers the first markers after the receiver aligns. ``make formal-link-marker`` runs
-both. With the 12-cycle
-PHY the delay is 18 cycles in one clock domain, which is ``17 + ceil(t + φ)`` for a
-receive clock ``φ`` of a cycle behind the sender's clock. So ``L`` = 17 and ``p`` = ``φ``.
+both. The proof script moves every flop to the rising edge, so the falling-edge stages count as
+a third rising-edge stage and ``early`` stays low there. With the 12-cycle PHY the delay is
+18 cycles in one clock domain, which is ``17 + ceil(2 (t + φ)) / 2`` for a receive clock
+``φ`` of a cycle behind the sender's clock. So ``L`` = 17 (34 half cycles) and ``p`` =
+``φ``.
 
 **Assumptions of the model.** Each assumption of the skew model is either proved on the RTL
 or is a property of the clocks and links stated in the specification.
@@ -435,12 +487,13 @@ or is a property of the clocks and links stated in the specification.
      - locked proof
    * - slack from the median rule of the held codes
      - locked proof, and the model holds the RTL ``ldr_frame_slack``
-   * - a fault-free code is ``ceil(t + p)``, or one more in the capture window
-     - locked proof for code = arrival cycle minus ``link_comp``. The arrival cycle
-       ``L + ceil(t + p)`` is a link assumption of the specification, whose ``L`` the link
-       proof checks. Nothing bounds ``p``.
+   * - a fault-free code is ``ceil(2 (t + p))``, or one more in the capture window
+     - locked proof for code = twice the arrival cycle less ``early`` and ``link_comp``.
+       The arrival time is a link assumption of the specification, whose ``L`` the link
+       proof checks. The half-cycle bit is checked by the link testbench only. Nothing
+       bounds ``p``.
    * - a faulty code is anything or missing
-     - locked proof (missing or within ±8 codes), and ``slack_symmetry`` for the link it
+     - locked proof (missing or within ±16 codes), and ``slack_symmetry`` for the link it
        arrives on
    * - a fault-free sender sends one marker a frame at its edge, with a running state and
        the receiver's frame number
@@ -459,13 +512,13 @@ Not covered:
 * No proof holds three frame clock RTL instances at once. A BMC of one instance from
   reset reaches only about 75 cycles in a minute, far from the first locked frame, so we
   did not try one with four.
-* The skew bound is proved only for ``p`` up to 2/64 cycle at 4,096 cycles a frame. In the
-  real link ``p`` is the phase of the PHY's recovered clock behind the sender's clock,
-  which nothing in the design bounds, so for most lines the proofs do not give the bound.
-  With ``link_comp`` set one higher, ``p`` becomes negative, and the model also fails at
-  -8/16. The four-channel testbench delivers markers with ``p`` = 0.
+* With a two-faced channel the skew bound is proved only for ``p`` up to 6/64 cycle past a
+  half-cycle step of ``link_comp`` at 4,096 cycles a frame. In the real link ``p`` is the
+  phase of the PHY's recovered clock behind the sender's clock, which nothing in the design
+  bounds. The half-cycle part can be programmed into ``LINK_COMP``, if the phase is known,
+  but the rest cannot.
 * The link proof is bounded and uses one clock, so the crossing from the recovered clock
-  is argued, not proved.
+  and the falling-edge stages are argued, not proved.
 * The skew model rounds edge positions to its step and moves all channels one frame at a
   time.
 * The start argument above is not proved formally. It is checked by the scenarios listed.

@@ -88,18 +88,18 @@ module ldr_frame_rtl_fv
 
   // REFERENCE TIME
   // Cycles since the last frame edge seen on tbase, and the reference's own slack choice.
-  logic        [  CountW-1:0]           since_q;
-  logic        [  CountW-1:0]           since;
-  logic                                 armed_q;
-  logic        [         1:0]           slack_q;
-  logic        [         1:0]           slack_now;
-  logic        [         1:0]           slack_next;
-  logic                                 decide;
-  logic        [NumLinks-1:0]           ref_valid_q;
+  logic        [  CountW-1:0]             since_q;
+  logic        [  CountW-1:0]             since;
+  logic                                   armed_q;
+  logic        [         1:0]             slack_q;
+  logic        [         1:0]             slack_now;
+  logic        [         1:0]             slack_next;
+  logic                                   decide;
+  logic        [NumLinks-1:0]             ref_valid_q;
   logic signed [NumLinks-1:0][CountW+1:0] ref_code_q;
-  logic        [NumLinks-1:0]           base_valid;
+  logic        [NumLinks-1:0]             base_valid;
   logic signed [NumLinks-1:0][CountW+1:0] base_code;
-  logic        [NumLinks-1:0]           accept;
+  logic        [NumLinks-1:0]             accept;
   logic signed [NumLinks-1:0][CountW+1:0] code;
 
   assign since  = tbase.frame_edge ? '0 : since_q;
@@ -257,7 +257,7 @@ module ldr_frame_rtl_fv
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      arrival_q   <= '0;
+      arrival_q <= '0;
       arrival_early_q <= '0;
       ref_frame_q <= '0;
     end else begin
@@ -277,8 +277,8 @@ module ldr_frame_rtl_fv
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      arrival_code[l] = $signed({1'b0, arrival_q[l], 1'b0}) - (CountW + 2)'(arrival_early_q[l])
-                      - (CountW + 2)'(Comp);
+      arrival_code[l] = $signed({1'b0, arrival_q[l], 1'b0}) - (CountW + 2)'(arrival_early_q[l]) -
+          (CountW + 2)'(Comp);
     end
   end
 

@@ -20,7 +20,7 @@ module ldr_frame_skew_tb;
   logic [Good-1:0][MeasW-1:0]      any_meas;
   int                              worst;
   int                              worst_silent;
-  int                              rate        [Good];
+  int                              rate         [Good];
 
   ldr_frame_skew_fv #(
       .LinkPhase(TwoFacedPhase)
@@ -56,7 +56,8 @@ module ldr_frame_skew_tb;
   task automatic drive();
     for (int i = 0; i < Good; i++) begin
       if ($urandom_range(63) == 0) begin
-        rate[i] = ($urandom_range(3) == 0) ? $urandom_range(54) - 27 : ($urandom_range(1) ? 27 : -27);
+        rate[i] = ($urandom_range(3) == 0) ?
+            $urandom_range(54) - 27 : ($urandom_range(1) ? 27 : -27);
       end
       drift[i] = 7'(rate[i]);
       fault_valid[i] = ($urandom_range(7) != 0);
@@ -76,7 +77,7 @@ module ldr_frame_skew_tb;
     worst_silent = 0;
     for (int i = 0; i < Good; i++) begin
       for (int d = 0; d < 2; d++) begin
-        link_phase[i][d] = 6'($urandom_range(TwoFacedPhase));
+        link_phase[i][d]   = 6'($urandom_range(TwoFacedPhase));
         silent_phase[i][d] = 6'($urandom_range(Unit - 1));
       end
     end

@@ -555,7 +555,8 @@ module ldr_link_tb;
   task automatic run_latency();
     int lowest;
     int highest;
-    int samples [$];
+    int early_count;
+    int samples[$];
 
     start(15.0, -15.0, 0.21, 0);
     wait_frames(300);
@@ -573,6 +574,23 @@ module ldr_link_tb;
              lowest, highest, samples.size());
     if (highest - lowest > 1) begin
       $fatal(1, "marker latency spread %0d..%0d is wider than one cycle", lowest, highest);
+    end
+
+    // In half cycles the same sweep spans at most three codes, and needs both sampling edges.
+    samples = {u_node1.arrive_half_latency, u_node0.arrive_half_latency};
+    lowest = samples[0];
+    highest = samples[0];
+    early_count = 0;
+    foreach (samples[i]) begin
+      if (samples[i] < lowest) lowest = samples[i];
+      if (samples[i] > highest) highest = samples[i];
+      if (samples[i] % 2 != 0) early_count++;
+    end
+    $display("RESULT marker latency in half cycles %0d to %0d, %0d of %0d on a falling edge",
+             lowest, highest, early_count, samples.size());
+    if (highest - lowest > 2 || early_count == 0 || early_count == samples.size()) begin
+      $fatal(1, "half-cycle marker latency %0d..%0d with %0d falling-edge arrivals", lowest,
+             highest, early_count);
     end
     if (u_node0.arrive_bad_fields + u_node1.arrive_bad_fields + u_node0.arrive_false +
         u_node1.arrive_false != 0) begin

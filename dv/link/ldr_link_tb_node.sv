@@ -156,6 +156,7 @@ module ldr_link_tb_node
   int unsigned pending_slot;
   int unsigned arrive_count = 0;
   int          arrive_latency        [$];
+  int          arrive_half_latency   [$];  // half cycles, less the early bit
   int unsigned arrive_bad_fields = 0;
   int unsigned arrive_false = 0;
 
@@ -216,6 +217,7 @@ module ldr_link_tb_node
       if (marker.subframe == 0 && cycle - last_edge_cycle < 64'(FrameCycles / 2)) begin
         if (marker.frame == FrameNumW'(frame)) begin
           arrive_latency.push_back(int'(cycle - 1 - last_edge_cycle));
+          arrive_half_latency.push_back(2 * int'(cycle - 1 - last_edge_cycle) - int'(marker.early));
         end else begin
           fields_ok = 1'b0;
         end
