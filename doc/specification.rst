@@ -801,8 +801,16 @@ link and has the following results at 4,096 cycles a frame.
      - 31/64 cycle
      - not met and not bounded, 6.4 cycles after 56 frames from aligned edges
 
-At 512 cycles a frame the two-faced bound is proved for phases up to 47/64 cycle. The
-proofs take the following as given:
+At 512 cycles a frame the two-faced bound is proved for phases up to 47/64 cycle.
+
+The spread is largest when two channels read a common neighbour with phases far apart. The
+frame-unit and top-level runs of the bound therefore give every link direction towards a
+higher channel number one phase and every other direction a second one. The phase pairs
+(towards higher, towards lower) are (0, 0.95) and (0.95, 0) cycle with a silent fourth
+channel, and (0, 0.09) and (0.09, 0) cycle with a two-faced one, each at ±100 ppm in every
+sign combination and measured against 3 cycles.
+
+The proofs take the following as given:
 
 * Each oscillator is within ±100 ppm, so a channel drifts by at most 0.41 cycles in a
   4,096-cycle frame.

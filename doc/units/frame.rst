@@ -290,20 +290,30 @@ checker ``ldr_frame_chk`` checks the time base and recomputes the median rule ev
    * - random phases, ppm and reset releases: fault-free (4 seeds), one silent (2),
        one two-faced (2), spreading attack, circle case, skewed channel
      - 512
-     - synchronized at most 3.9 frames after the last release, spread at most 1.7 cycles
+     - synchronized at most 5.2 frames after the last release, spread at most 1.7 cycles
    * - late join, fault-free and with one two-faced channel
      - 512
-     - synchronized at most 5.4 frames after the last release, rejoined 1.5 frames after
+     - synchronized at most 7.4 frames after the last release, rejoined 1.5 frames after
        its reset release
    * - circle case and two-faced, random
      - 4,096
-     - synchronized within 2.0 frames, spread at most 1.8 cycles
-   * - ±100 ppm, all 16 sign combinations, fault-free and with the spreading attack
+     - synchronized within 2.0 frames, spread at most 2.13 cycles
+   * - ±100 ppm, all 16 sign combinations, fault-free and with the spreading attack, link
+       phase 0
      - 4,096
-     - spread at most 2.46 and 2.64 cycles
-   * - skew model of the proof, 200,000 frames of random drift, synchronizer and faulty codes
+     - spread at most 2.36 and 2.51 cycles
+   * - ±100 ppm, all 16 sign combinations, one silent channel, link phase pairs (0, 0.95),
+       (0.95, 0) and (0.45, 0.95) cycle
+     - 4,096
+     - spread at most 2.31 cycles, within the 3-cycle target
+   * - ±100 ppm, all 16 sign combinations, spreading attack, link phase pairs (0, 0.09) and
+       (0.09, 0) cycle
+     - 4,096
+     - spread at most 2.44 cycles, within the 3-cycle target
+   * - skew model of the proof, 200,000 frames of random drift, synchronizer and faulty
+       codes, two-faced at phases up to 6/64 and silent at any phase
      - model
-     - largest spread 3.000 cycles, ``skew_bound`` never fired
+     - largest spread 2.86 and 2.73 cycles, ``skew_bound`` never fired
    * - edge records, one frame clock with scripted arrivals: coarse beacons from sub-frames 0
        and the last, running markers 3 cycles apart, a record four frames old
      - 512 and 4,096
@@ -320,9 +330,13 @@ checker ``ldr_frame_chk`` checks the time base and recomputes the median rule ev
    * - locked proof harness in simulation: a join, a lock and 400 locked frames, 3 seeds
      - 512
      - every harness assertion held, 802 fault-free arrivals each
-   * - 16 further seeds of each 512-cycle scenario (run by hand, not in the target)
-     - 512
-     - all passed, synchronization at most 5.9 frames, spread at most 1.9 cycles
+
+The worst phase pairs give the directions towards higher channel numbers one phase and the
+others a second one, so that two channels read a common neighbour with phases far apart.
+A pair is written (towards higher, towards lower). Each run prints its largest spread and
+fails above 3 cycles. The spreading attack does not play the overtaking moves with which the
+model breaks the bound beyond 6/64 cycle. Two-faced runs at (0, 0.95) stayed at 1.74 cycles
+when we tried them by hand, so they would show nothing, and they are not in the target.
 
 In the four-channel runs a late joiner can also join on two markers that arrive in the
 same cycle, so those runs do not show whether a record stays valid. The directed testbench ``ldr_frame_rec_tb``

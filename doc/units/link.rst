@@ -202,8 +202,11 @@ Marker hand-over
 
 An accepted marker or beacon loads a hold register on the receive side with its kind,
 frame, state, sub-frame, base and a base-valid flag, and flips a toggle. The toggle
-crosses through ``ldr_sync_bit``. The cycle after the core sees it change,
-``marker.arrive`` is high for one cycle and ``marker.kind``, ``frame``, ``state`` and
+crosses through ``ldr_sync_half``, which has two flops on the rising edge and, beside them,
+two on the falling edge followed by a rising-edge flop. The first of the two outputs to
+change is the arrival. The cycle after the core sees it change, ``marker.arrive`` is high
+for one cycle, with ``marker.early`` set when the falling-edge output changed, which means
+the toggle was sampled half a cycle earlier. ``marker.kind``, ``frame``, ``state`` and
 ``subframe`` take the held values, which stay until the next arrival. The toggle is
 ignored for the first ``PrimeCycles`` = 3 cycles after a core reset, and a toggle change
 whose hold register carries no marker kind (a receive reset) is not an arrival.
@@ -216,7 +219,9 @@ that link as missing for one frame.
 We measured the marker latency ``L`` from the sender's frame-edge cycle to
 ``marker.arrive`` at a receiver with an aligned frame and clocks 30 ppm apart, so that
 the phase sweeps. ``L`` is 17 cycles, and 18 at some phases. ``ldr_pkg::LinkCompReset``
-should be 17.
+is 34 half cycles to match. In half cycles (twice the cycle less ``marker.early``) the same
+sweep must span at most three codes and show both values of ``marker.early``, which the
+latency run checks.
 
 Link status
 -----------

@@ -178,11 +178,12 @@ Proofs (`formal` in CI unless marked):
   the joiner does not. Its mask then differs, and the joiner is accused and excluded. No
   data is lost, but a fault-free channel leaves the group. With the reset settings, or
   with unanimous commands, the joiner executes every command with its peers.
-- The frame skew proofs give the 3-cycle bound only when the marker delay of every
-  fault-free link is within 2/64 of a cycle of a whole number of cycles at 4,096-cycle
-  frames (12/16 at 512-cycle frames). With a fixed recovered-clock phase of 3/64 or more
-  the model reaches 3.02 cycles. The top-level runs, whose PHY models have random phases,
-  stay under 2 cycles. The start window (all fault-free channels locked within 3 cycles)
+- With a silent fourth channel the frame skew proofs give the 3-cycle bound at every
+  link phase. With a two-faced channel they give it only when the marker delay of every
+  fault-free link is within 6/64 of a cycle past a half-cycle step of `LINK_COMP` at
+  4,096-cycle frames (47/64 at 512-cycle frames). At 10/64 the model reaches 3.05 cycles,
+  and near half a cycle it has no bound. The top-level runs, whose PHY models have random
+  phases, stay under 2 cycles. The start window (all fault-free channels locked within 3 cycles)
   is shown by simulation only.
 - The read latency is proved to 35 steps only, which does not span a whole R-buffer
   turnover (about 81 steps). The induction of the latency property itself did not close
