@@ -75,7 +75,7 @@ module ldr_frame_rx
 
   // COARSE OFFSET AND EDGE RECORD
   // The offset counts frames too, so the coarse rounds work on a line and not on a circle.
-  // These work in whole cycles, and the half-cycle bits are dropped.
+  // Both work in whole cycles, so the half-cycle bit of the compensation is dropped.
   assign comp_cycles = FrameW'(link_comp_i[LinkCompW-1:1]);
   assign offset = {frame_i, pos_i} - {marker.frame, subframe_cycles} - OffsetW'(comp_cycles);
   assign remote_edge = now_i - TsW'(comp_cycles) - TsW'(subframe_cycles);

@@ -356,7 +356,8 @@ The skew bound is proved in two parts, both run by ``make formal-frame``. The sk
 steps three fault-free clocks one frame at a time around the ``ldr_frame_slack`` of the
 RTL. The locked proof checks one ``ldr_frame`` cycle by cycle and shows that, once locked,
 it takes exactly the step the model assumes. The model shows that edges within 3 cycles
-stay within 3 cycles. The locked proof needs remote edges within 3 cycles in the frame it
+stay within 3 cycles, at every link phase with a silent fourth channel and up to 6/64 cycle
+with a two-faced one. The locked proof needs remote edges within 3 cycles in the frame it
 steps, which the model gives for the frame before, so the two together hold frame after
 frame from the first frame in which every fault-free channel is locked with its edges
 within 3 cycles.
