@@ -125,8 +125,8 @@ half a cycle each side, two fault-free channels less than a cycle apart can then
 overtake each other in turn, while the third moves by only a cycle a frame less its drift
 and falls behind. With a cycle each side this needs the drift of a frame plus twice the
 link phase to exceed a cycle, which at 4,096 cycles a frame takes a phase above about 6/64
-cycle. With a link missing, the codes counted are from fault-free
-channels, and the narrow band holds the edges within 3 cycles at every link phase.
+cycle. With a link missing, the codes counted are from fault-free channels, and the narrow
+band holds the edges within 3 cycles at every link phase.
 
 Initial synchronization
 -----------------------
@@ -272,9 +272,10 @@ cycle with ``early`` set. When the time falls within a tenth of a half cycle of 
 the next edge takes it with probability 1/2. A direction towards a higher channel number
 has the phase ``+phasehigh`` and one towards a lower number ``+phaselow``, so that two
 channels read a common neighbour with different phases. Per-direction extra delays model a
-channel whose markers arrive early at one neighbour and late at another. The faulty channel is either silent (links not aligned),
-two-faced (random codes in and around the window, or the spreading attack that shows the
-earliest fault-free channel -8 and the latest +8), or the circle case. Every run checks
+channel whose markers arrive early at one neighbour and late at another. The faulty
+channel is either silent (links not aligned), two-faced (random codes in and around the
+window, or the spreading attack that shows the earliest fault-free channel -8 and the
+latest +8), or the circle case. Every run checks
 spread and frame sequence against the targets. A model of the fault unit raises each
 fault-free channel's ``cluster_run_i`` at the same frame edge after synchronization, keeps
 it low for a late joiner and drops it for channel 0 for two frames. The testbench checks in
