@@ -539,7 +539,8 @@ Not covered:
   time.
 * The start argument above is not proved formally. It is checked by the scenarios listed.
 * A marker of a fault-free channel lost to a link error leaves that link missing for one
-  frame. The model does not combine this with a faulty fourth channel.
+  frame, and that receiver then decides with the narrow band. The model does not combine
+  this with a faulty fourth channel.
 * A faulty channel combined with a fault-free channel held in reset is outside the single
   fault hypothesis. A group that formed then may drop its frame and start again, within
   the time budget after the last reset release.
