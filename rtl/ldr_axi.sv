@@ -3,7 +3,13 @@ module ldr_axi
   import ldr_pkg::*;
   import ldr_axi_pkg::*;
 #(
-    parameter int unsigned IdW = 4
+    parameter int unsigned IdW = 4,
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned RbufBeats = ldr_pkg::RbufBeats,
+    parameter int unsigned BurstSlots = ldr_axi_pkg::BurstSlots,
+    parameter int unsigned MaxBurstBeats = ldr_pkg::MaxBurstBeats,
+    parameter int unsigned ResultDelay = ldr_axi_pkg::ResultDelay
+    /* verilator lint_on VARHIDDEN */
 ) (
     input logic             clk_i,
     input logic             rst_ni,
@@ -40,7 +46,11 @@ module ldr_axi
 
   // READ FRONT END
   ldr_axi_rd #(
-      .IdW(IdW)
+      .IdW          (IdW),
+      .RbufBeats    (RbufBeats),
+      .BurstSlots   (BurstSlots),
+      .MaxBurstBeats(MaxBurstBeats),
+      .ResultDelay  (ResultDelay)
   ) u_rd (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

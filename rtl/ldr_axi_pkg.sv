@@ -13,13 +13,9 @@ package ldr_axi_pkg;
   localparam int unsigned SizeSelW = $clog2(MaxSize + 1);
 
   // Share request to decoded word, in slots. The R buffer write takes the last slot.
+  // The read front end derives its own widths from this and the R buffer and burst sizes.
   localparam int unsigned ResultDelay = ReadLatency - ArToReq - 1;
-  localparam int unsigned RingW = $clog2(ResultDelay);
-
-  localparam int unsigned CreditW = $clog2(RbufBeats + 1);
-  localparam int unsigned RbufPtrW = $clog2(RbufBeats);
   localparam int unsigned BurstSlots = MaxOutstandingReads;
-  localparam int unsigned BurstPtrW = $clog2(BurstSlots);
 
   localparam int unsigned WordSlots = 8;  // merged write words and RMWs in flight
   localparam int unsigned WordIndexW = $clog2(WordSlots);

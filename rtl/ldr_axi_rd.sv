@@ -3,7 +3,12 @@ module ldr_axi_rd
   import ldr_pkg::*;
   import ldr_axi_pkg::*;
 #(
-    parameter int unsigned IdW = 4
+    parameter int unsigned IdW = 4,
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned RbufBeats = ldr_pkg::RbufBeats,
+    parameter int unsigned BurstSlots = ldr_axi_pkg::BurstSlots,
+    parameter int unsigned MaxBurstBeats = ldr_pkg::MaxBurstBeats,
+    parameter int unsigned ResultDelay = ldr_axi_pkg::ResultDelay
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -55,6 +60,15 @@ module ldr_axi_rd
     output logic       [WordIndexW-1:0] rmw_done_index_o,
     output logic                        rmw_done_fail_o
 );
+
+  // SIZES
+  // The sizes hide their package values on purpose, so that a proof can build a smaller copy.
+  localparam int unsigned BeatW = $clog2(MaxBurstBeats);
+  localparam int unsigned RingW = $clog2(ResultDelay);
+  localparam int unsigned CreditW = $clog2(RbufBeats + 1);
+  localparam int unsigned RbufPtrW = $clog2(RbufBeats);
+  localparam int unsigned BurstPtrW = $clog2(BurstSlots);
+  /* verilator lint_on VARHIDDEN */
 
   // BURST BEING ISSUED
   logic cur_valid_q;

@@ -1,35 +1,39 @@
 [tasks]
-lemmas
 latency
+turnover
+lemmas
 rules
 
 [options]
-lemmas: mode prove
-lemmas: depth 2
 latency: mode prove
 latency: depth 2
+turnover: mode cover
+turnover: depth 40
+lemmas: mode prove
+lemmas: depth 2
 rules: mode bmc
 rules: depth 35
 multiclock off
 
 [engines]
-lemmas: smtbmc bitwuzla
 latency: smtbmc bitwuzla
+turnover: smtbmc yices
+lemmas: smtbmc bitwuzla
 rules: abc bmc3
 
 [script]
-lemmas: read_slang -DFORMAL -DLDR_AXI_RREADY_HIGH -G RreadyHigh=1 --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
-latency: read_slang -DFORMAL -DLDR_AXI_RREADY_HIGH -G RreadyHigh=1 --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
-rules: read_slang -DFORMAL --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
+# The harness sizes by default, the package sizes for lemmas and rules.
+latency: read_slang -DFORMAL --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
+turnover: read_slang -DFORMAL --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
+lemmas: read_slang -DFORMAL -G RbufBeats=48 -G BurstSlots=8 -G MaxBurstBeats=16 -G ResultDelay=29 --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
+rules: read_slang -DFORMAL -G RbufBeats=48 -G BurstSlots=8 -G MaxBurstBeats=16 -G ResultDelay=29 --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
 prep -top ldr_axi_fv
 # RMW pushes are left free, which covers any write traffic as the read front end sees it.
 cutpoint w:u_wrap.u_axi.u_wr.rmw_push w:u_wrap.u_axi.u_wr.rmw_index_o w:u_wrap.u_axi.u_wr.rmw_addr_o
 chformal -assert -remove c:*a_word_unique c:*a_rmw_count c:*a_quiet c:*a_hold c:*a_push_hold c:*a_reset_quiet c:*a_flush_clean
-lemmas: chformal -assert -remove c:*a_slot c:*a_result_match c:*a_burst_rule c:*a_flush_quiet c:*a_pipe c:*a_on_time c:*a_latency c:*a_clean
-# The lemmas task proves these by induction, so the latency task may assume them.
-latency: chformal -assert -remove c:*a_slot c:*a_result_match c:*a_burst_rule c:*a_flush_quiet
-latency: chformal -assert2assume c:*a_list c:*a_lookahead c:*a_credit c:*a_rlast c:*a_arready
-rules: chformal -assert -remove c:*a_list c:*a_lookahead c:*a_pipe
+turnover: chformal -assert -remove
+lemmas: chformal -assert -remove c:*a_slot c:*a_result_match c:*a_burst_rule c:*a_flush_quiet c:*a_pipe c:*a_arrival c:*a_on_time c:*a_latency
+rules: chformal -assert -remove c:*a_list c:*a_lookahead c:*a_pipe c:*a_arrival c:*a_due
 opt_clean
 memory
 opt -fast

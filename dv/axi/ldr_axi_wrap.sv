@@ -2,7 +2,13 @@
 module ldr_axi_wrap
   import ldr_pkg::*;
 #(
-    parameter int unsigned IdW = 4
+    parameter int unsigned IdW = 4,
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned RbufBeats = ldr_pkg::RbufBeats,
+    parameter int unsigned BurstSlots = ldr_pkg::MaxOutstandingReads,
+    parameter int unsigned MaxBurstBeats = ldr_pkg::MaxBurstBeats,
+    parameter int unsigned ResultDelay = ReadLatency - ArToReq - 1
+    /* verilator lint_on VARHIDDEN */
 ) (
     input logic             clk_i,
     input logic             rst_ni,
@@ -151,7 +157,11 @@ module ldr_axi_wrap
   /* verilator lint_on UNUSEDSIGNAL */
 
   ldr_axi #(
-      .IdW(IdW)
+      .IdW          (IdW),
+      .RbufBeats    (RbufBeats),
+      .BurstSlots   (BurstSlots),
+      .MaxBurstBeats(MaxBurstBeats),
+      .ResultDelay  (ResultDelay)
   ) u_axi (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

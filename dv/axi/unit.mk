@@ -11,7 +11,7 @@ TESTS += test-axi
 FORMAL += formal-axi
 LINT += lint-axi
 
-.PHONY: test-axi formal-axi formal-axi-prove lint-axi
+.PHONY: test-axi formal-axi formal-axi-prove formal-axi-full lint-axi
 
 $(AXI_BUILD)/sim/Vldr_axi_tb: rtl/ldr_pkg.sv $(wildcard rtl/ldr_axi*.sv) rtl/chk/ldr_axi_chk.sv $(AXI_TB) rtl/ldr_enc.sv
 	@mkdir -p $(AXI_BUILD)/sim
@@ -35,10 +35,15 @@ lint-axi:
 
 formal-axi:
 	@mkdir -p $(AXI_BUILD)
-	$(SBY) -f -d $(AXI_BUILD)/rules dv/axi/ldr_axi_latency.sby rules
+	$(SBY) -f -d $(AXI_BUILD)/latency dv/axi/ldr_axi_latency.sby latency
+	$(SBY) -f -d $(AXI_BUILD)/turnover dv/axi/ldr_axi_latency.sby turnover
 
-# The unbounded latency proof runs far longer than CI allows, so it is kept out of FORMAL.
+# The same proofs at the package sizes run far longer than CI allows, so they are kept out
+# of FORMAL.
 formal-axi-prove:
 	@mkdir -p $(AXI_BUILD)
 	$(SBY) -f -d $(AXI_BUILD)/lemmas dv/axi/ldr_axi_latency.sby lemmas
-	$(SBY) -f -d $(AXI_BUILD)/latency dv/axi/ldr_axi_latency.sby latency
+
+formal-axi-full:
+	@mkdir -p $(AXI_BUILD)
+	$(SBY) -f -d $(AXI_BUILD)/rules dv/axi/ldr_axi_latency.sby rules

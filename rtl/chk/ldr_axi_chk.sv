@@ -3,7 +3,18 @@ module ldr_axi_chk
   import ldr_pkg::*;
   import ldr_axi_pkg::*;
 #(
-    parameter int unsigned IdW = 4
+    parameter int unsigned IdW = 4,
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned RbufBeats = ldr_pkg::RbufBeats,
+    parameter int unsigned BurstSlots = ldr_axi_pkg::BurstSlots,
+    parameter int unsigned MaxBurstBeats = ldr_pkg::MaxBurstBeats,
+    parameter int unsigned ResultDelay = ldr_axi_pkg::ResultDelay,
+    localparam int unsigned ReadLatency = ResultDelay + ArToReq + 1,
+    localparam int unsigned BeatW = $clog2(MaxBurstBeats),
+    localparam int unsigned RingW = $clog2(ResultDelay),
+    localparam int unsigned CreditW = $clog2(RbufBeats + 1),
+    localparam int unsigned BurstPtrW = $clog2(BurstSlots)
+    /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -395,9 +406,12 @@ module ldr_axi_chk
     end
   end
 
-  // With R clean, the beats owed by the bursts older than a burst whose first result has not
-  // arrived are exactly the buffered beats and the ring entries due before that result.
-  // The first beat of a burst sits at the ring entry written in the slot after its handshake.
+  // Results arrive in issue order, so the beats owed by the bursts older than a burst whose
+  // first result has not arrived are exactly the buffered beats and the ring entries due
+  // before that result, and a burst whose first result has arrived finds them all buffered.
+  // This holds under any RREADY. The first beat of a burst sits at the ring entry written in
+  // the slot after its handshake. While R is clean, the buffer holds at most one beat as well.
+  logic arrival_ok;
   logic pipe_ok;
   logic ring_due[ResultDelay];  // entry read j slots from now holds a read or error beat
   logic [WideW-1:0] due_before[ResultDelay+1];  // such entries read in the next n slots
@@ -424,7 +438,8 @@ module ldr_axi_chk
     logic [AgeW-1:0] age;
     logic [RingW-1:0] wait_slots;  // slots until the first result of the burst is due
     pipe_ok = (rbuf_count <= CreditW'(1));
-    older   = '0;
+    arrival_ok = 1'b1;
+    older = '0;
     for (int k = 0; k < BurstSlots; k++) begin
       slot = mon_rd_q + BurstPtrW'(k);
       age = mon_age_q[slot];
@@ -442,11 +457,15 @@ module ldr_axi_chk
         end
         if ((age >= AgeW'(1)) && (age <= AgeW'(ReadLatency - 1))) begin
           if (older != WideW'(rbuf_count) + due_before[wait_slots]) begin
-            pipe_ok = 1'b0;
+            arrival_ok = 1'b0;
           end
         end
         if ((age >= AgeW'(2)) && (age <= AgeW'(ReadLatency - 1)) && !ring_due[wait_slots]) begin
-          pipe_ok = 1'b0;
+          arrival_ok = 1'b0;
+        end
+        if ((age >= AgeW'(ReadLatency)) && ((k != 0) || (mon_beat_q == '0)) &&
+            (WideW'(rbuf_count) <= older)) begin
+          arrival_ok = 1'b0;
         end
         older = older + owed_of[slot];
       end
@@ -493,10 +512,7 @@ module ldr_axi_chk
   assert property (@(posedge clk_i) !rst_ni || latency_ok);
   a_on_time :
   assert property (@(posedge clk_i) !rst_ni || !r_clean_q || (latency_ok && on_time));
-`ifdef LDR_AXI_RREADY_HIGH
-  a_clean :
-  assert property (@(posedge clk_i) !rst_ni || r_clean_q);
-`endif  a_credit :
+  a_credit :
   assert property (@(posedge clk_i) !rst_ni || credit_ok);
   a_rlast :
   assert property (@(posedge clk_i) !rst_ni || rlast_ok);
@@ -527,6 +543,8 @@ module ldr_axi_chk
   assert property (@(posedge clk_i) !rst_ni || lookahead_ok);
   a_pipe :
   assert property (@(posedge clk_i) !rst_ni || !r_clean_q || pipe_ok);
+  a_arrival :
+  assert property (@(posedge clk_i) !rst_ni || arrival_ok);
   a_burst_rule :
   assert property (@(posedge clk_i) rule_ok);
   a_reset_quiet :
@@ -584,7 +602,11 @@ module ldr_axi_chk
 endmodule
 
 bind ldr_axi ldr_axi_chk #(
-    .IdW(IdW)
+    .IdW          (IdW),
+    .RbufBeats    (RbufBeats),
+    .BurstSlots   (BurstSlots),
+    .MaxBurstBeats(MaxBurstBeats),
+    .ResultDelay  (ResultDelay)
 ) u_axi_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
