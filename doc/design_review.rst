@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed against the requirements before design work started, and it was
 reviewed a second time after the first fixes. Every case below was worked through the
-plan step by step and held. The plan was then fixed as shown. Cases 17 to 26 were
+plan step by step and held. The plan was then fixed as shown. Cases 17 to 27 were
 found later, in the landed RTL and at integration, and were fixed the same way.
 
 .. list-table::
@@ -240,6 +240,16 @@ found later, in the landed RTL and at integration, and were fixed the same way.
        slack cycles.
      - test-axi ``axi_wr_backpressure``; test-top ``top_wb_lost_scrub`` and
        ``top_wb_lost_rebuild``
+   * - 27
+     - A restart during a write storm on one bank withdraws the processor write that the
+       write queue has refused, because the flush drops the words of a partly received
+       burst. The share array's rule that a refused write is presented again unchanged
+       has no exception for this, so its checker fires in a correct design.
+     - minor
+     - The rule gets a restart exception: in the restart slot the processor port, and no
+       other, may withdraw a refused write, which is never written. The share array
+       takes the restart event for its checker, which allows exactly this.
+     - test-share restart case
 
 During a rebuild one channel is erased, so a further arbitrary fault is detected but
 cannot always be masked. This is outside the single-fault hypothesis, and the design

@@ -667,8 +667,12 @@ A restart executes at edge ``R``. In slot 0 of the new frame every channel that 
 adopted, late joiners included, drives the restart event. The cluster reset is asserted
 from that slot. The AXI front end discards every beat and B response of requests
 accepted before the edge and returns their credits, drops a partly received write
-burst, and lets RMWs past their exchange read finish. The APB access in progress is
-dropped. The input buffer, the output FIFO and the interrupt state are cleared. The
+burst, and lets RMWs past their exchange read finish. A processor write that the share
+write queue has refused is withdrawn in the restart slot and never written. This is the
+one exception to the share array's rule that a refused write is presented again
+unchanged. The words kept in the AXI front end are pushed afresh after that slot. The
+APB access in progress is dropped. The input buffer, the output FIFO and the interrupt
+state are cleared. The
 configuration returns to its reset values, and every cluster-readable status register,
 counter, capture and agreed report copy is cleared, the command status included, so
 the restart command itself reports no completion. Every local command word is

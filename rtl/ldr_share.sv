@@ -6,6 +6,9 @@ module ldr_share
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              flush_i,     // restart, one active cycle in slot 0, for the checker
+    /* verilator lint_on UNUSEDSIGNAL */
            ldr_time_if.dst    tbase,
            ldr_sched_if.dst   sched,
            ldr_shreq_if.share proc,

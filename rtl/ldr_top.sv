@@ -252,6 +252,7 @@ module ldr_top
   ) u_share (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (fstat.restart),
       .tbase      (tbase),
       .sched      (sched),
       .proc       (proc_req),

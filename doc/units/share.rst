@@ -22,6 +22,10 @@ Ports
    * - port
      - dir
      - meaning
+   * - ``flush_i``
+     - in
+     - restart event, high in one active cycle in slot 0 (``fstat.restart``), read by the
+       checker only
    * - ``tbase.active``
      - in
      - slot enable, every other ``tbase`` field is unused
@@ -105,6 +109,13 @@ leave the last port's share.
 bank holds more than five entries. It is a function of registers and ``rst_ni`` only,
 so it never depends on ``wr_valid``. It is low in reset and while ``init_busy_o`` is
 high. A requester that sees it low must hold its write unchanged until it is taken.
+
+The restart is the one exception to this rule. In the restart slot (``flush_i`` high)
+the processor port may withdraw a write that was refused, and that write is never
+written. The AXI front end does this to drop the words of a partly received burst. The
+scrub and rebuild ports have no such exception, and no port may replace a refused write
+by another in that slot. From the next slot on the processor port presents its writes
+afresh, so a withdrawn word can come back as a new push.
 
 In each slot every bank that is not being read writes the head of its queue into the
 array. Entries of one bank leave oldest first, so writes to one word reach the array
@@ -195,7 +206,8 @@ Assertions
 * ``rd.valid`` exactly four slots after every read taken, and at no other time;
 * ``wr_ready`` and ``rd.valid`` low in reset and during the zeroing pass, and
   ``wr_ready`` equal on all ports;
-* a write held unchanged while ``wr_ready`` is low;
+* a write held unchanged while ``wr_ready`` is low, or withdrawn by the processor port
+  in the restart slot;
 * no queue overflow, no drain from an empty queue, no drain into a bank being read;
 * entries held in the queues equal to pushes taken minus drains, since reset;
 * every entry held, moved one place toward the head on a drain, or written by its own
@@ -215,6 +227,14 @@ the first cycle after each pass. A sweep after reset reads every word as zero, a
 final sweep compares every word with the model. The run fails unless it has seen
 same-slot and next-slot hits on one word, forwarding from the queue, stalls, and
 write-backs kept and dropped by each rule.
+
+Twenty restarts are made while a processor write is refused, about half of them with a
+scrub or rebuild write waiting as well. The processor write is withdrawn in the restart
+slot and the model never applies it, while the other ports keep their writes. A sweep
+after the restarts compares every word with the model, so a withdrawn write that reached
+the array, or any other change, fails the run. The run also fails unless every restart
+found a refused processor write and at least five found another port waiting. With the
+checker's hold rule lacking the exception, the first restart fails the run.
 
 .. list-table::
    :header-rows: 1

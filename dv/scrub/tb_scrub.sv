@@ -41,6 +41,7 @@ module tb_scrub;
   ) u_share (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .flush_i    (1'b0),
       .tbase      (tbase),
       .sched      (sched),
       .proc       (proc),

@@ -8,6 +8,7 @@ module ldr_share_formal
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
+    input  logic                                     flush_i,
     input  logic                                     active_i,
     input  slot_kind_e                               req_kind_i,
     input  logic       [NumPorts-1:0]                rd_valid_i,
@@ -43,6 +44,7 @@ module ldr_share_formal
   ) u_wrap (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
       .active_i      (active_i),
       .req_kind_i    (req_kind_i),
       .rd_valid_i    (rd_valid_i),

@@ -7,6 +7,7 @@ module ldr_share_wrap
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
+    input  logic                                     flush_i,
     input  logic                                     active_i,
     input  slot_kind_e                               req_kind_i,
     input  logic       [NumPorts-1:0]                rd_valid_i,
@@ -81,6 +82,7 @@ module ldr_share_wrap
   ) u_share (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
       .tbase      (tbase),
       .sched      (sched),
       .proc       (proc_req),

@@ -39,6 +39,7 @@ module tb_share
   // DUT
   logic clk;
   logic rst_n;
+  logic flush;
   logic init_busy;
 
   ldr_time_if tbase ();
@@ -53,6 +54,7 @@ module tb_share
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .flush_i    (flush),
       .tbase      (tbase),
       .sched      (sched),
       .proc       (proc_req),
@@ -89,6 +91,8 @@ module tb_share
   int unsigned first_access;  // slots left of the access after the zeroing pass
   bit [WordAddrW-1:0] first_addr;
   bit [WordAddrW-1:0] hot[8];
+  bit restart_now;  // the next slot is a restart slot
+  bit proc_refused;  // the processor write was refused in the last slot
 
   // COVERAGE COUNTERS
   int unsigned n_reads;
@@ -104,6 +108,8 @@ module tb_share
   int unsigned n_first_access;
   int unsigned n_resets;
   int unsigned n_slack;
+  int unsigned n_withdrawn;
+  int unsigned n_kept_at_restart;
   longint last_push_slot[Words];
 
   function automatic bit chance(int unsigned percent);
@@ -207,6 +213,7 @@ module tb_share
     end
 
     rst_n = ~reset;
+    flush = 1'b0;
     #1;
     if (reset) begin
       if (proc_req.wr_ready || share_rd.valid || !init_busy) begin
@@ -216,6 +223,7 @@ module tb_share
       model_reset();
       drive_idle();
       apply_ports();
+      proc_refused = 1'b0;
       prev_slack = 1'b0;
       was_busy = 1'b1;
       busy_cycles = 0;
@@ -244,7 +252,7 @@ module tb_share
     end
 
     // Slot and requests
-    active = (first_access != 0) || !chance(10);
+    active = (first_access != 0) || restart_now || !chance(10);
     if (!active) n_slack++;
     kind = SlotProc;
     if (mode == ModeRandom && first_access == 0) begin
@@ -261,8 +269,20 @@ module tb_share
     end
 
     ready = proc_req.wr_ready;
+
+    // Restart slot: the processor write refused so far is withdrawn and never written, and
+    // the processor port requests nothing. The other ports keep their writes.
+    if (active && restart_now) begin
+      flush = 1'b1;
+      if (!proc_refused || !pending[0].valid) $fatal(1, "restart slot without a refused write");
+      pending[0].valid = 1'b0;
+      n_withdrawn++;
+      if (pending[1].valid || pending[2].valid) n_kept_at_restart++;
+    end
+
     if (active) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (p == 0 && flush) continue;
         if (!pending[p].valid && mode != ModeSweep && mode != ModeDrain) begin
           if (mode == ModeStream) begin
             if (p == 0) make_write(p, stamp);
@@ -302,6 +322,7 @@ module tb_share
       if (first_access != 0) read_req = 1'b1;
       if (first_access == 2) read_addr = pending[0].addr;
       if (first_access == 1) read_addr = first_addr;
+      if (flush && read_port == 0) read_req = 1'b0;
     end
 
     tbase.active = active;
@@ -356,6 +377,9 @@ module tb_share
     end
     if (first_access == 2) first_addr = pending[0].addr;
     if (first_access != 0) first_access--;
+
+    restart_now  = 1'b0;
+    proc_refused = pending[0].valid && !ready;
 
     // Writes of this slot in port order, with the drop rule for write-backs
     for (int unsigned p = 0; p < NumPorts; p++) begin
@@ -431,6 +455,9 @@ module tb_share
     first_access = 0;
     was_busy = 1'b0;
     prev_slack = 1'b0;
+    restart_now = 1'b0;
+    proc_refused = 1'b0;
+    flush = 1'b0;
     for (int unsigned p = 0; p < NumPorts; p++) fired[p] = 1'b0;
     for (int unsigned i = 0; i < 8; i++) hot[i] = WordAddrW'($urandom);
     hot[1] = hot[0] ^ WordAddrW'(1);
@@ -485,6 +512,24 @@ module tb_share
     end
     run(ModeRandom, 4000);
 
+    // Restarts while the processor write is refused. Every word is then read back, so a
+    // withdrawn write that reached the array, or any other change, fails the sweep.
+    for (int unsigned r = 0; r < 20; r++) begin
+      bit other;
+      other = chance(50);
+      mode  = ModePressure;
+      step(1'b0);
+      while (!proc_refused ||
+             (other && !(pending[1].valid && !fired[1]) && !(pending[2].valid && !fired[2]))) begin
+        step(1'b0);
+      end
+      restart_now = 1'b1;
+      step(1'b0);
+      run(ModeRandom, $urandom_range(200, 20));
+    end
+    sweep(1'b0);
+    run(ModeRandom, 1000);
+
     // Final check of every word against the model
     sweep(1'b0);
 
@@ -493,9 +538,12 @@ module tb_share
     $display("write-backs kept %0d dropped: window %0d, later write %0d, same slot %0d", n_kept_wb,
              n_drop_window, n_drop_proc, n_drop_same);
     $display("first accesses %0d resets %0d slack %0d", n_first_access, n_resets, n_slack);
+    $display("restarts with a refused write %0d, other ports waiting %0d", n_withdrawn,
+             n_kept_at_restart);
     if (n_same_slot < 10 || n_next_slot < 10 || n_forward < 100 || n_stall < 50 ||
         n_kept_wb < 50 || n_drop_window < 10 || n_drop_proc < 10 || n_drop_same < 5 ||
-        n_first_access < 2 * n_resets || n_slack < 100) begin
+        n_first_access < 2 * n_resets || n_slack < 100 || n_withdrawn != 20 ||
+        n_kept_at_restart < 5) begin
       $fatal(1, "coverage goal missed");
     end
     $display("PASS tb_share WordsLog2=%0d", WordsLog2);

@@ -13,6 +13,7 @@ module ldr_share_chk
 ) (
     input logic       clk_i,
     input logic       rst_ni,
+    input logic       flush,
     input logic       active,
     input slot_kind_e req_kind,
     input logic       init_busy,
@@ -74,8 +75,12 @@ module ldr_share_chk
   end
 
   // WRITES HELD
+  // The restart slot is the one exception to the hold rule. In it the processor port, and no
+  // other, may withdraw a refused write, as the AXI flush of a partly received burst does.
+  localparam int unsigned PortProc = 0;
   logic [NumPorts-1:0] hold_q;
   logic [NumPorts-1:0] held_same;
+  logic [NumPorts-1:0] withdrawn;
   logic [NumPorts-1:0][WordAddrW-1:0] hold_addr_q;
   logic [NumPorts-1:0][ShareW-1:0] hold_share_q;
   logic [NumPorts-1:0] hold_writeback_q;
@@ -103,6 +108,7 @@ module ldr_share_chk
       held_same[p] = wr_valid[p] && wr_addr[p] == hold_addr_q[p] &&
           wr_share[p] == hold_share_q[p] && wr_writeback[p] == hold_writeback_q[p] &&
           wr_stamp[p] == hold_stamp_q[p];
+      withdrawn[p] = (p == PortProc) && active && flush && !wr_valid[p];
     end
   end
 
@@ -242,7 +248,8 @@ module ldr_share_chk
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
     a_write_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q[p] |-> held_same[p]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     hold_q[p] |-> held_same[p] || withdrawn[p]);
     a_keep_handshake :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      push_keep[p] |-> active && wr_valid[p] && wr_ready);
@@ -392,6 +399,7 @@ bind ldr_share ldr_share_chk #(
 ) u_share_chk (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
+    .flush           (flush_i),
     .active          (tbase.active),
     .req_kind        (sched.req_kind),
     .init_busy       (init_busy_o),
