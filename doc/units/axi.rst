@@ -254,11 +254,15 @@ hold in simulation too and are checked there:
 * ``a_lookahead``: the three lookahead flops equal their conditions on the present state,
   and a burst is one slot old exactly while its first beat has not issued, in a slot that
   issues.
+* ``a_arrival``: for every burst whose first result has not arrived, the beats owed by
+  the older bursts equal the buffered beats plus the ring entries due before that
+  result, and the first beat of a burst that is 2 to 30 slots old sits in the ring entry
+  written in the slot after its handshake. A burst whose first result has arrived finds
+  more beats in the R buffer than the older bursts owe. Results arrive in issue order,
+  so this holds under any RREADY.
 * ``a_pipe`` (only while ``r_clean_q`` is set): the R buffer holds at most one beat, only
-  the oldest burst can be older than 30 slots, and for every burst whose first result has
-  not arrived, the beats owed by the older bursts equal the buffered beat plus the ring
-  entries due before that result. The first beat of a burst that is 2 to 30 slots old
-  sits in the ring entry written in the slot after its handshake.
+  the oldest burst can be older than 30 slots, and the oldest burst finds its first beat
+  buffered when it is 31 slots old.
 
 The testbench (``dv/axi/ldr_axi_tb.sv``) models the schedule of a 512-cycle frame with
 marker, command-phase, scrub and random rebuild slots, 0 to 2 slack cycles per frame and,
@@ -324,54 +328,103 @@ cover the data and the parity channels.
      - random reads and writes of every size with random strobes on 48 words, error bursts,
        R, B and write-queue backpressure, stall cycles
      - passes
-   * - ``formal-axi`` (task ``rules``)
-     - bounded proof, depth 35 from reset (abc bmc3), of ``a_latency``, ``a_on_time``,
-       ``a_credit``, ``a_rlast``, ``a_slot``, ``a_result_match``, ``a_arready``,
-       ``a_burst_rule`` and ``a_flush_quiet``, with RREADY and the flush free
-     - passes
+   * - ``formal-axi`` (task ``latency``)
+     - unbounded proof by one-step induction (smtbmc with bitwuzla) at the harness sizes
+       below, with RREADY and the flush free, of ``a_latency``, ``a_on_time``,
+       ``a_arrival``, ``a_pipe``, ``a_list``, ``a_lookahead``, ``a_credit``, ``a_rlast``,
+       ``a_slot``, ``a_result_match``, ``a_arready``, ``a_burst_rule``,
+       ``a_flush_quiet`` and the harness's ``a_due``
+     - passes, 26 s
+   * - ``formal-axi`` (task ``turnover``)
+     - cover at the harness sizes: the R buffer fills under backpressure and its write
+       pointer laps, then a flush, then a new read with its first beat on R
+     - reached at step 24, 11 s
    * - ``formal-axi-prove`` (task ``lemmas``)
-     - unbounded proof by one-step induction (smtbmc with bitwuzla) of ``a_list``,
-       ``a_lookahead``, ``a_credit``, ``a_rlast`` and ``a_arready``, with RREADY high and
-       the flush free
-     - passes
-   * - ``formal-axi-prove`` (task ``latency``)
-     - unbounded proof by one-step induction of ``a_on_time``, ``a_latency``, ``a_pipe``
-       and ``a_clean``, assuming the lemmas
-     - not closed, see below
+     - unbounded proof by one-step induction of ``a_list``, ``a_lookahead``, ``a_credit``,
+       ``a_rlast``, ``a_arready`` and ``a_due`` at the package sizes, with RREADY and the
+       flush free
+     - passes, 27 minutes (11 minutes of process time on a loaded machine)
+   * - ``formal-axi-full`` (task ``rules``)
+     - bounded proof, depth 35 from reset (abc bmc3), of the ``latency`` task's properties
+       other than the invariants ``a_arrival``, ``a_pipe``, ``a_list`` and
+       ``a_lookahead``, at the package sizes
+     - passes, 16 minutes
 
 The proof harness (``dv/axi/ldr_axi_fv.sv``) leaves free the AR requests, the slot
-kinds, the active cycles, ``tbase.started``, the flush and the decode status. It answers
-every share read with a result exactly 29 active cycles later. The request kind of a
-slot equals the AR kind of the slot before it, as in the schedule. RMW pushes into the
-RMW queue are a cut point with free values, which covers any write traffic as the read
-front end sees it. RDATA is left out of the stability check, so the data arrays fall
-outside the cone of influence. The write-side properties are left to simulation.
+kinds, the active cycles, ``tbase.started``, the flush, RREADY and the decode status. It
+answers every share read with a result exactly ``ResultDelay`` active cycles later. The
+request kind of a slot equals the AR kind of the slot before it, as in the schedule. RMW
+pushes into the RMW queue are a cut point with free values, which covers any write
+traffic as the read front end sees it. RDATA is left out of the stability check, so the
+data arrays fall outside the cone of influence, and the proofs are about timing, not
+data. The write-side properties are left to simulation. The harness asserts one
+property of its own, ``a_due``: every read or RMW entry of the result ring has its
+result in the harness delay line, which the induction cannot infer from the ring.
 
-The ``rules`` task runs in CI. Its bound of 35 steps checks the early half of the
+``ldr_axi`` and ``ldr_axi_rd`` take the R buffer size, the number of outstanding bursts,
+the longest legal burst and the result delay as parameters, whose defaults are the
+package values. Only the harness changes them, and the CI tasks run at these sizes:
+
+.. list-table:: Proof sizes
+   :header-rows: 1
+
+   * - quantity
+     - package
+     - harness
+   * - R buffer (``RbufBeats``)
+     - 48 beats
+     - 10 beats
+   * - outstanding bursts (``BurstSlots``)
+     - 8
+     - 4
+   * - longest legal burst (``MaxBurstBeats``)
+     - 16 beats
+     - 4 beats
+   * - request to result (``ResultDelay``)
+     - 29 slots
+     - 3 slots
+   * - AR handshake to first RVALID (``ReadLatency``)
+     - 31 slots
+     - 5 slots
+
+The harness sizes run the same RTL through the same paths, for these reasons:
+
+* Every width and wrap follows the parameters, and no generate branch depends on them.
+  The R buffer and the ring are not a power of two at either size, so their pointers
+  wrap by compare. The burst list is a power of two at both sizes and wraps by overflow.
+* The R buffer keeps the full-size relation ``RbufBeats = ReadLatency + MaxBurstBeats +
+  1`` (48 = 31 + 16 + 1, 10 = 5 + 4 + 1). With RREADY high no burst is held back by
+  credits, and under backpressure the buffer fills to the last credit as at full size.
+* At both sizes fewer bursts may be outstanding than there are slots in ``ReadLatency``,
+  so the burst limit holds back a stream of short bursts.
+* The package burst rule is not changed. Bursts of 5 to 16 beats, which it accepts, are
+  left out by an assumption on ARLEN, and longer bursts still take the error path. The
+  rule itself is checked at full size by ``a_burst_rule`` in the ``rules`` task and by
+  ``axi_rule`` over every input.
+
+At these sizes the whole property set is inductive in one step, so it holds at any
+depth, through any number of R-buffer turnovers, flushes and stalls. The ``turnover``
+cover shows that the harness reaches such a turnover. Once the latency properties hold,
+every burst accepted while R has not stalled since the read path was last empty has its
+first RVALID exactly ``ReadLatency`` slots after its AR handshake, and the first beat of
+a burst held back by older beats appears in the slot after they have left. Inactive
+cycles are pure stutter steps, so a longer induction would gain nothing, and the
+invariants are written to be inductive in one step. A fault that breaks an invariant
+shows up as a failed induction step rather than as a trace. A result ring that wraps one
+entry early and a credit test one beat too loose were both caught this way, and by a
+bounded run within 6 steps.
+
+At the package sizes the proofs are split. ``formal-axi-prove`` proves the burst list,
+credit and lookahead invariants by induction. ``formal-axi-full`` checks the latency
+properties to 35 steps, which covers the early half of the
 latency property for every burst accepted within the bound and the on-time half for
-bursts accepted in the first three slots after reset, with RREADY free, so the R buffer
-may fill under backpressure. It does not span a turnover of the R buffer. A bounded run
-that did would need about 81 steps (the first result is written in step 31 and the
-49th, back in entry 0, in step 79), and on this harness a BMC run of the latency property
-alone reached only 34 steps in about ten minutes. The ``rules`` run took 17.5 minutes on
-a loaded 8-core machine.
-
-The unbounded proof is split in two tasks of ``formal-axi-prove``, which is not part of
-CI. Both set the harness parameter ``RreadyHigh``, which holds RREADY high, and define
-``LDR_AXI_RREADY_HIGH``, which adds ``a_clean`` (``r_clean_q`` never falls). Inactive
-cycles are pure stutter steps, so a longer induction gains nothing and the invariants are
-written to be inductive in one step. The ``lemmas`` task proves the burst list, credit
-and lookahead invariants, which took 10.6 minutes. The ``latency`` task assumes them
-and proves ``a_pipe`` and the latency properties. Once it closes, every burst accepted
-at any time, in any pattern of slot kinds, active cycles, start and flush, has its
-first RVALID exactly 31 slots after its AR handshake unless a flush removes it first.
-The ``latency`` task has not closed yet. Its induction step ran for 38 minutes with
-bitwuzla without a result and was stopped, and abc pdr on the same task reached frame 15
-in 30 minutes. The whole property set in one task ran for 52 minutes with bitwuzla and
-with yices without a result. The base case passes. Until
-it closes, constant latency over long runs rests on the bound of the ``rules`` task, on
-the ``a_on_time`` and ``a_pipe`` assertions in every simulation, and on the measurement
-of every first beat in the top-level tests.
+bursts accepted in the first three slots, but not a turnover of the 48-beat buffer,
+which would need about 81 steps. The induction of the latency properties at the package
+sizes did not close. With the invariants above and RREADY free it ran for 15 minutes
+with bitwuzla without a result and was stopped. Constant latency at full size over long
+runs therefore rests on the proof at the harness sizes, on the ``a_on_time``,
+``a_arrival`` and ``a_pipe`` assertions in every simulation, and on the measurement of
+every first beat in the top-level tests.
 
 Limitations
 -----------
@@ -381,10 +434,9 @@ Limitations
   back the B response of a new burst with the same tag. The restart hold of 18 frames
   makes this impossible in the chip.
 * The flush lowers ``wr_valid`` even when the push on the port was refused. This is how
-  a word of the partly received burst is dropped, but the share array's hold rule has no
-  exception for it, so a restart while ``wr_ready`` is low would be flagged by its
-  checker. The words that are kept stay in the table and are pushed after the flush,
-  lowest index first.
+  a word of the partly received burst is dropped, and it is the restart exception to
+  the share array's hold rule. The words that are kept stay in the table and are pushed
+  after the flush, lowest index first, so the withdrawn word may come back as a new push.
 * WLAST ends a write burst. A W channel whose WLAST disagrees with AWLEN is not
   detected.
 * A merged word with no strobe bit set is dropped, so it costs no slot and no write.

@@ -165,8 +165,8 @@ Proofs (`formal` in CI unless marked):
 | frame skew | edges of fault-free channels stay within 3 cycles, frame-by-frame model with the RTL slack logic | unbounded (abc pdr), within the link phase limits given under known issues | `formal-frame` |
 | frame clock RTL | locked rule, held codes, marker and frame count of one channel | unbounded (8-step induction), 512 and 4,096-cycle frames | `formal-frame` |
 | link marker delivery | one marker a frame, fields as sent, fixed delay | bounded, 24 steps (16-cycle frames) | `formal-link-marker` |
-| read latency | every accepted read's first beat exactly 31 slots after AR, RREADY and flush free | bounded, 35 steps | `formal-axi` |
-| read-path invariants | the lemmas the latency argument uses, RREADY high, flush free | unbounded (1-step induction) | `formal-axi-prove` (outside CI) |
+| read latency | every accepted read's first beat exactly `ReadLatency` slots after AR, RREADY and flush free, at a 10-beat R buffer, 4 outstanding bursts, 4-beat bursts and a 3-slot result delay (latency 5), sizes that take the same RTL paths as the package sizes; a cover reaches a full R-buffer turnover under backpressure, then a flush and a new read, at step 24 | unbounded (1-step induction, 40 s with the cover); at the package sizes bounded, 35 steps (`formal-axi-full`, outside CI, 16 minutes) | `formal-axi` |
+| read-path invariants | the lemmas the latency argument uses, package sizes, RREADY and flush free | unbounded (1-step induction, 27 minutes) | `formal-axi-prove` (outside CI) |
 | fault policy | agreed outputs independent of local errors (two copies) | unbounded | `formal-fault` |
 | others | schedule (unbounded, 30-step induction), link receive (unbounded), share 12 steps, scrub 14 steps, registers 24 steps | as stated | `formal-xsched`, `formal-link`, `formal-share`, `formal-scrub`, `formal-regs` |
 
@@ -184,11 +184,13 @@ Proofs (`formal` in CI unless marked):
   the model reaches 3.02 cycles. The top-level runs, whose PHY models have random phases,
   stay under 2 cycles. The start window (all fault-free channels locked within 3 cycles)
   is shown by simulation only.
-- The read latency is proved to 35 steps only, which does not span a whole R-buffer
-  turnover (about 81 steps). The induction of the latency property itself did not close
-  (38 minutes with bitwuzla, abc pdr at frame 15 after 30 minutes). The invariants it
-  rests on are proved by induction outside CI. The concurrent form of the property runs
-  in every top-level test.
+- The read latency is proved unbounded only at the small sizes of the proof harness
+  (10-beat R buffer, 4 outstanding bursts, 4-beat bursts, 3-slot result delay), where
+  bursts of 5 to 16 beats are left out. At the package sizes it is proved to 35 steps
+  only, which does not span a turnover of the 48-beat R buffer (about 81 steps), and
+  its induction did not close (stopped after 15 minutes with bitwuzla). The invariants
+  it rests on are proved by induction at the package sizes outside CI. The concurrent
+  form of the property runs in every top-level test.
 - Only the link has been laid out. Its run is clean, but the report check of that run
   fails because an aborted restart overwrote the synthesis log, whose elapsed time the
   check reads. A clean rerun takes about two hours and was not made. The AXI front end
