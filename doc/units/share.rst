@@ -234,7 +234,9 @@ slot and the model never applies it, while the other ports keep their writes. A 
 after the restarts compares every word with the model, so a withdrawn write that reached
 the array, or any other change, fails the run. The run also fails unless every restart
 found a refused processor write and at least five found another port waiting. With the
-checker's hold rule lacking the exception, the first restart fails the run.
+checker's hold rule lacking the exception, the first restart fails the run, and a copy
+of the test that also withdrew a refused scrub write in the restart slot was flagged by
+the checker.
 
 .. list-table::
    :header-rows: 1
