@@ -1,9 +1,9 @@
 Design review
-=============
+======   * - 29
 
 The plan was reviewed against the requirements before design work started, and it was
 reviewed a second time after the first fixes. Every case below was worked through the
-plan step by step and held. The plan was then fixed as shown. Cases 17 to 28 were
+plan step by step and held. The plan was then fixed as shown. Cases 17 to 29 were
 found later, in the landed RTL and at integration, and were fixed the same way.
 
 .. list-table::
@@ -266,6 +266,16 @@ found later, in the landed RTL and at integration, and were fixed the same way.
      - formal-frame ``silent`` over every phase and ``twofaced`` up to 6/64, with
        ``twofaced_limit`` finding the miss at 7/64; test-frame phase runs at every rate
        sign combination
+=======
+     - A restart during a write storm on one bank withdraws the processor write that the
+       write queue has refused, because the flush drops the words of a partly received
+       burst. The share array's rule that a refused write is presented again unchanged
+       has no exception for this, so its checker fires in a correct design.
+     - minor
+     - The rule gets a restart exception: in the restart slot the processor port, and no
+       other, may withdraw a refused write, which is never written. The share array
+       takes the restart event for its checker, which allows exactly this.
+     - test-share restart case
 
 During a rebuild one channel is erased, so a further arbitrary fault is detected but
 cannot always be masked. This is outside the single-fault hypothesis, and the design
