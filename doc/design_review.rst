@@ -1,5 +1,5 @@
 Design review
-======   * - 29
+=============
 
 The plan was reviewed against the requirements before design work started, and it was
 reviewed a second time after the first fixes. Every case below was worked through the
@@ -266,7 +266,7 @@ found later, in the landed RTL and at integration, and were fixed the same way.
      - formal-frame ``silent`` over every phase and ``twofaced`` up to 6/64, with
        ``twofaced_limit`` finding the miss at 7/64; test-frame phase runs at every rate
        sign combination
-=======
+   * - 29
      - A restart during a write storm on one bank withdraws the processor write that the
        write queue has refused, because the flush drops the words of a partly received
        burst. The share array's rule that a refused write is presented again unchanged
