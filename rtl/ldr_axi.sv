@@ -14,7 +14,8 @@ module ldr_axi
     ldr_sched_if.dst       sched,
     ldr_axi_if.target      axi,
     ldr_shreq_if.requester shreq,
-    ldr_res_if.dst         res
+    ldr_res_if.dst         res,
+    ldr_slot_if.group      slot
 );
 
   logic                        res_uncorr;
@@ -78,7 +79,12 @@ module ldr_axi
       .rmw_pop_o       (rmw_pop),
       .rmw_done_o      (rmw_done),
       .rmw_done_index_o(rmw_done_index),
-      .rmw_done_fail_o (rmw_done_fail)
+      .rmw_done_fail_o (rmw_done_fail),
+      .ar_wait_o       (slot.ar_wait),
+      .ar_fire_o       (slot.ar_fire),
+      .open_o          (slot.open),
+      .open_next_o     (slot.open_next),
+      .last_next_o     (slot.last_next)
   );
 
   // WRITE FRONT END
@@ -120,12 +126,20 @@ module ldr_axi
       .wr_valid_o       (shreq.wr_valid),
       .wr_ready_i       (shreq.wr_ready),
       .wr_addr_o        (shreq.wr_addr),
-      .wr_share_o       (shreq.wr_share)
+      .wr_share_o       (shreq.wr_share),
+      .word_addr_o      (slot.word_addr),
+      .word_flight_o    (slot.word_flight),
+      .push_blocked_i   (slot.push_blocked)
   );
+
+  // SLOT ARBITRATION
+  assign slot.rmw_next = rmw_valid_next;
+  assign slot.rmw_addr = rmw_addr;
 
   // Processor writes are never write-backs, so no read stamp is kept.
   assign shreq.wr_writeback = 1'b0;
   assign shreq.wr_stamp = '0;
+  assign shreq.rd_group = '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Read stamps matter only to scrub and rebuild write-backs.

@@ -53,7 +53,14 @@ module ldr_axi_rd
     output logic                        rmw_pop_o,
     output logic                        rmw_done_o,
     output logic       [WordIndexW-1:0] rmw_done_index_o,
-    output logic                        rmw_done_fail_o
+    output logic                        rmw_done_fail_o,
+
+    // SLOT ARBITRATION
+    output logic ar_wait_o,
+    output logic ar_fire_o,
+    output logic open_o,
+    output logic open_next_o,
+    output logic last_next_o
 );
 
   // BURST BEING ISSUED
@@ -75,6 +82,7 @@ module ldr_axi_rd
   logic [CreditW-1:0] credit_used_q;
   logic [CreditW-1:0] credit_used_d;
   logic room_q;  // a slot, 16 credits and no error burst
+  logic room_d;
   logic clear_q;  // nothing waits, whatever the next slot
   logic clear_issue_q;  // nothing waits if the next slot issues
   logic ar_fire;
@@ -173,19 +181,28 @@ module ldr_axi_rd
   end
 
   // AR LOOKAHEAD
+  assign room_d = (burst_count_d < (BurstPtrW + 1)'(BurstSlots)) &&
+      (credit_used_d <= CreditW'(RbufBeats - MaxBurstBeats)) && !error_busy_d;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       room_q        <= 1'b1;
       clear_q       <= 1'b1;
       clear_issue_q <= 1'b1;
     end else begin
-      room_q <= (burst_count_d < (BurstPtrW + 1)'(BurstSlots)) &&
-          (credit_used_d <= CreditW'(RbufBeats - MaxBurstBeats)) && !error_busy_d;
+      room_q <= room_d;
       clear_q <= !cur_valid_d && !rmw_valid_next_i;
       clear_issue_q <= (!cur_valid_d || (cur_left_d == '0)) &&
           (!rmw_valid_next_i || (!rmw_multi_next_i && !cur_valid_d));
     end
   end
+
+  // SLOT ARBITRATION
+  assign ar_wait_o = arvalid_i && !ar_fire && room_d;
+  assign ar_fire_o = ar_fire;
+  assign open_o = cur_valid_q;
+  assign open_next_o = cur_valid_d;
+  assign last_next_o = (cur_left_d == '0);
 
   // RESULT RING
   // Every slot writes the entry it reads, so a result is due exactly ResultDelay slots later.

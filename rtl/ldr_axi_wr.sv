@@ -52,7 +52,12 @@ module ldr_axi_wr
     output logic                    wr_valid_o,
     input  logic                    wr_ready_i,
     output word_addr_t              wr_addr_o,
-    output logic       [ShareW-1:0] wr_share_o
+    output logic       [ShareW-1:0] wr_share_o,
+
+    // CROSS-GROUP HAZARDS
+    output word_addr_t [WordSlots-1:0] word_addr_o,
+    output logic       [WordSlots-1:0] word_flight_o,
+    input  logic       [WordSlots-1:0] push_blocked_i
 );
 
   // WRITE BURSTS
@@ -97,6 +102,7 @@ module ldr_axi_wr
   // WORD TABLE
   logic [WordSlots-1:0] word_valid_q;
   logic [WordSlots-1:0] word_push_q;  // share encoded, waiting for the write queue
+  logic [WordSlots-1:0] word_read_q;  // RMW read issued
   word_addr_t word_addr_q[WordSlots];
   logic [DataW-1:0] word_data_q[WordSlots];
   logic [StrbW-1:0] word_strb_q[WordSlots];
@@ -256,7 +262,7 @@ module ldr_axi_wr
     push_any    = 1'b0;
     push_lowest = '0;
     for (int i = WordSlots - 1; i >= 0; i--) begin
-      if (word_valid_q[i] && word_push_q[i]) begin
+      if (word_valid_q[i] && word_push_q[i] && !push_blocked_i[i]) begin
         push_any    = 1'b1;
         push_lowest = WordIndexW'(i);
       end
@@ -331,6 +337,7 @@ module ldr_axi_wr
 
   always_ff @(posedge clk_i) begin
     if (alloc) begin
+      word_read_q[free_index] <= 1'b0;
       word_addr_q[free_index] <= merge_addr_q;
       word_data_q[free_index] <= merge_data_q;
       word_strb_q[free_index] <= merge_strb_q;
@@ -342,6 +349,15 @@ module ldr_axi_wr
     if (rmw_done_i) begin
       word_share_q[rmw_done_index_i] <= rmw_share;
     end
+    if (rmw_pop_i) begin
+      word_read_q[rmw_index_o] <= 1'b1;
+    end
+  end
+
+  // CROSS-GROUP HAZARDS
+  for (genvar i = 0; i < WordSlots; i++) begin : g_export
+    assign word_addr_o[i] = word_addr_q[i];
+    assign word_flight_o[i] = word_valid_q[i] && word_read_q[i];
   end
 
   // The request stays up through inactive cycles, as the write queue expects of a held write.

@@ -30,6 +30,10 @@ package ldr_pkg;
   localparam int unsigned StampW = 8;  // active-cycle stamp for write-back ordering
   localparam int unsigned IrqW = 8;
 
+  // PROCESSING GROUPS
+  localparam int unsigned MaxGroups = 3;
+  localparam int unsigned GroupW = 2;
+
   // READ PIPELINE, IN SLOTS
   localparam int unsigned ArToReq = 1;  // AR handshake to share request
   localparam int unsigned ReqToTx = 4;  // share request to flit launch

@@ -4,48 +4,49 @@ module ldr_top
 #(
     parameter int unsigned IdW = 4,
     parameter int unsigned WordsLog2 = WordAddrW,
-    parameter int unsigned FrameCycles = FrameCyclesFull
+    parameter int unsigned FrameCycles = FrameCyclesFull,
+    parameter int unsigned Groups = 1
 ) (
     input logic             clk_i,
     input logic             rst_ni,
     input logic [ChanW-1:0] channel_id_i,
 
     // AXI4 TARGET
-    input  logic [     IdW-1:0] s_axi_awid_i,
-    input  logic [AxiAddrW-1:0] s_axi_awaddr_i,
-    input  logic [         7:0] s_axi_awlen_i,
-    input  logic [         2:0] s_axi_awsize_i,
-    input  logic [         1:0] s_axi_awburst_i,
-    input  logic                s_axi_awlock_i,
-    input  logic [         3:0] s_axi_awcache_i,
-    input  logic [         2:0] s_axi_awprot_i,
-    input  logic                s_axi_awvalid_i,
-    output logic                s_axi_awready_o,
-    input  logic [   DataW-1:0] s_axi_wdata_i,
-    input  logic [   StrbW-1:0] s_axi_wstrb_i,
-    input  logic                s_axi_wlast_i,
-    input  logic                s_axi_wvalid_i,
-    output logic                s_axi_wready_o,
-    output logic [     IdW-1:0] s_axi_bid_o,
-    output logic [         1:0] s_axi_bresp_o,
-    output logic                s_axi_bvalid_o,
-    input  logic                s_axi_bready_i,
-    input  logic [     IdW-1:0] s_axi_arid_i,
-    input  logic [AxiAddrW-1:0] s_axi_araddr_i,
-    input  logic [         7:0] s_axi_arlen_i,
-    input  logic [         2:0] s_axi_arsize_i,
-    input  logic [         1:0] s_axi_arburst_i,
-    input  logic                s_axi_arlock_i,
-    input  logic [         3:0] s_axi_arcache_i,
-    input  logic [         2:0] s_axi_arprot_i,
-    input  logic                s_axi_arvalid_i,
-    output logic                s_axi_arready_o,
-    output logic [     IdW-1:0] s_axi_rid_o,
-    output logic [   DataW-1:0] s_axi_rdata_o,
-    output logic [         1:0] s_axi_rresp_o,
-    output logic                s_axi_rlast_o,
-    output logic                s_axi_rvalid_o,
-    input  logic                s_axi_rready_i,
+    input logic [Groups-1:0][IdW-1:0] s_axi_awid_i,
+    input logic [Groups-1:0][AxiAddrW-1:0] s_axi_awaddr_i,
+    input logic [Groups-1:0][7:0] s_axi_awlen_i,
+    input logic [Groups-1:0][2:0] s_axi_awsize_i,
+    input logic [Groups-1:0][1:0] s_axi_awburst_i,
+    input logic [Groups-1:0] s_axi_awlock_i,
+    input logic [Groups-1:0][3:0] s_axi_awcache_i,
+    input logic [Groups-1:0][2:0] s_axi_awprot_i,
+    input logic [Groups-1:0] s_axi_awvalid_i,
+    output logic [Groups-1:0] s_axi_awready_o,
+    input logic [Groups-1:0][DataW-1:0] s_axi_wdata_i,
+    input logic [Groups-1:0][StrbW-1:0] s_axi_wstrb_i,
+    input logic [Groups-1:0] s_axi_wlast_i,
+    input logic [Groups-1:0] s_axi_wvalid_i,
+    output logic [Groups-1:0] s_axi_wready_o,
+    output logic [Groups-1:0][IdW-1:0] s_axi_bid_o,
+    output logic [Groups-1:0][1:0] s_axi_bresp_o,
+    output logic [Groups-1:0] s_axi_bvalid_o,
+    input logic [Groups-1:0] s_axi_bready_i,
+    input logic [Groups-1:0][IdW-1:0] s_axi_arid_i,
+    input logic [Groups-1:0][AxiAddrW-1:0] s_axi_araddr_i,
+    input logic [Groups-1:0][7:0] s_axi_arlen_i,
+    input logic [Groups-1:0][2:0] s_axi_arsize_i,
+    input logic [Groups-1:0][1:0] s_axi_arburst_i,
+    input logic [Groups-1:0] s_axi_arlock_i,
+    input logic [Groups-1:0][3:0] s_axi_arcache_i,
+    input logic [Groups-1:0][2:0] s_axi_arprot_i,
+    input logic [Groups-1:0] s_axi_arvalid_i,
+    output logic [Groups-1:0] s_axi_arready_o,
+    output logic [Groups-1:0][IdW-1:0] s_axi_rid_o,
+    output logic [Groups-1:0][DataW-1:0] s_axi_rdata_o,
+    output logic [Groups-1:0][1:0] s_axi_rresp_o,
+    output logic [Groups-1:0] s_axi_rlast_o,
+    output logic [Groups-1:0] s_axi_rvalid_o,
+    input logic [Groups-1:0] s_axi_rready_i,
 
     // APB4 REGISTERS
     input  logic [ApbAddrW-1:0] apb_paddr_i,
@@ -93,7 +94,10 @@ module ldr_top
   ldr_time_if tbase ();
   ldr_sched_if sched ();
   ldr_cfg_if cfg ();
-  ldr_axi_if #(.IdW(IdW)) axi ();
+  ldr_axi_if #(.IdW(IdW)) axi[Groups] ();
+  ldr_sched_if group_sched[Groups] ();
+  ldr_slot_if slot[Groups] ();
+  ldr_shreq_if group_req[Groups] ();
   ldr_shreq_if proc_req ();
   ldr_shreq_if scrub_req ();
   ldr_shreq_if rebuild_req ();
@@ -125,50 +129,23 @@ module ldr_top
 
   logic init_busy;
 
-  // AXI PORTS
-  assign axi.awid = s_axi_awid_i;
-  assign axi.awaddr = s_axi_awaddr_i;
-  assign axi.awlen = s_axi_awlen_i;
-  assign axi.awsize = s_axi_awsize_i;
-  assign axi.awburst = s_axi_awburst_i;
-  assign axi.awvalid = s_axi_awvalid_i;
-  assign s_axi_awready_o = axi.awready;
-  assign axi.wdata = s_axi_wdata_i;
-  assign axi.wstrb = s_axi_wstrb_i;
-  assign axi.wlast = s_axi_wlast_i;
-  assign axi.wvalid = s_axi_wvalid_i;
-  assign s_axi_wready_o = axi.wready;
-  assign s_axi_bid_o = axi.bid;
-  assign s_axi_bresp_o = axi.bresp;
-  assign s_axi_bvalid_o = axi.bvalid;
-  assign axi.bready = s_axi_bready_i;
-  assign axi.arid = s_axi_arid_i;
-  assign axi.araddr = s_axi_araddr_i;
-  assign axi.arlen = s_axi_arlen_i;
-  assign axi.arsize = s_axi_arsize_i;
-  assign axi.arburst = s_axi_arburst_i;
-  assign axi.arvalid = s_axi_arvalid_i;
-  assign s_axi_arready_o = axi.arready;
-  assign s_axi_rid_o = axi.rid;
-  assign s_axi_rdata_o = axi.rdata;
-  assign s_axi_rresp_o = axi.rresp;
-  assign s_axi_rlast_o = axi.rlast;
-  assign s_axi_rvalid_o = axi.rvalid;
-  assign axi.rready = s_axi_rready_i;
+  if ((Groups < 1) || (Groups > MaxGroups)) begin : g_group_count
+    $error("Groups must be 1 to %0d", MaxGroups);
+  end
 
   // FRAME CLOCK
   ldr_frame #(
       .FrameCycles(FrameCycles)
   ) u_frame (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .channel_id_i(channel_id_i),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .channel_id_i (channel_id_i),
       .cluster_run_i(fstat.cluster_run),
-      .cfg         (cfg),
-      .marker0     (marker0),
-      .marker1     (marker1),
-      .marker2     (marker2),
-      .tbase       (tbase)
+      .cfg          (cfg),
+      .marker0      (marker0),
+      .marker1      (marker1),
+      .marker2      (marker2),
+      .tbase        (tbase)
   );
 
   assign cluster_ce_o = tbase.active;
@@ -270,19 +247,66 @@ module ldr_top
       .res   (res)
   );
 
-  // AXI FRONT END
-  ldr_axi #(
-      .IdW(IdW)
-  ) u_axi (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .channel_id_i(channel_id_i),
-      .flush_i     (fstat.restart),
-      .tbase       (tbase),
-      .sched       (sched),
-      .axi         (axi),
-      .shreq       (proc_req),
-      .res         (res)
+  // PROCESSING GROUPS
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    assign axi[g].awid = s_axi_awid_i[g];
+    assign axi[g].awaddr = s_axi_awaddr_i[g];
+    assign axi[g].awlen = s_axi_awlen_i[g];
+    assign axi[g].awsize = s_axi_awsize_i[g];
+    assign axi[g].awburst = s_axi_awburst_i[g];
+    assign axi[g].awvalid = s_axi_awvalid_i[g];
+    assign s_axi_awready_o[g] = axi[g].awready;
+    assign axi[g].wdata = s_axi_wdata_i[g];
+    assign axi[g].wstrb = s_axi_wstrb_i[g];
+    assign axi[g].wlast = s_axi_wlast_i[g];
+    assign axi[g].wvalid = s_axi_wvalid_i[g];
+    assign s_axi_wready_o[g] = axi[g].wready;
+    assign s_axi_bid_o[g] = axi[g].bid;
+    assign s_axi_bresp_o[g] = axi[g].bresp;
+    assign s_axi_bvalid_o[g] = axi[g].bvalid;
+    assign axi[g].bready = s_axi_bready_i[g];
+    assign axi[g].arid = s_axi_arid_i[g];
+    assign axi[g].araddr = s_axi_araddr_i[g];
+    assign axi[g].arlen = s_axi_arlen_i[g];
+    assign axi[g].arsize = s_axi_arsize_i[g];
+    assign axi[g].arburst = s_axi_arburst_i[g];
+    assign axi[g].arvalid = s_axi_arvalid_i[g];
+    assign s_axi_arready_o[g] = axi[g].arready;
+    assign s_axi_rid_o[g] = axi[g].rid;
+    assign s_axi_rdata_o[g] = axi[g].rdata;
+    assign s_axi_rresp_o[g] = axi[g].rresp;
+    assign s_axi_rlast_o[g] = axi[g].rlast;
+    assign s_axi_rvalid_o[g] = axi[g].rvalid;
+    assign axi[g].rready = s_axi_rready_i[g];
+
+    ldr_axi #(
+        .IdW(IdW)
+    ) u_axi (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .channel_id_i(channel_id_i),
+        .flush_i     (fstat.restart),
+        .tbase       (tbase),
+        .sched       (group_sched[g]),
+        .axi         (axi[g]),
+        .shreq       (group_req[g]),
+        .res         (res),
+        .slot        (slot[g])
+    );
+  end
+
+  ldr_arb #(
+      .Groups(Groups)
+  ) u_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (fstat.restart),
+      .tbase      (tbase),
+      .sched      (sched),
+      .group_sched(group_sched),
+      .slot       (slot),
+      .group_req  (group_req),
+      .proc       (proc_req)
   );
 
   // CONFIGURATION INTO THE DATAPATH
@@ -301,12 +325,12 @@ module ldr_top
       .rst_ni      (rst_ni),
       .channel_id_i(channel_id_i),
       .tbase       (tbase),
-      .sched  (sched),
-      .regcfg (regcfg),
-      .res    (res),
-      .scrub  (scrub_req),
-      .rebuild(rebuild_req),
-      .ctl    (rebuild_ctl)
+      .sched       (sched),
+      .regcfg      (regcfg),
+      .res         (res),
+      .scrub       (scrub_req),
+      .rebuild     (rebuild_req),
+      .ctl         (rebuild_ctl)
   );
 
   // FAULT POLICY
@@ -396,6 +420,10 @@ module ldr_top
   assign apb_prdata_o = apb.prdata;
   assign apb_pready_o = apb.pready;
   assign apb_pslverr_o = apb.pslverr;
+
+  // The fault capture does not record the group of a read.
+  logic unused_group;
+  assign unused_group = ^proc_req.rd_group;
 
   // AXI attributes that are accepted and ignored.
   logic unused_inputs;

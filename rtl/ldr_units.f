@@ -1,6 +1,7 @@
 -f rtl/ldr_codec.f
 -f rtl/ldr_share.f
 -f rtl/ldr_axi.f
+-f rtl/ldr_arb.f
 -f rtl/ldr_link.f
 -f rtl/ldr_xsched.f
 -f rtl/ldr_frame.f

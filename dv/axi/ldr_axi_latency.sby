@@ -18,9 +18,9 @@ latency: smtbmc bitwuzla
 rules: abc bmc3
 
 [script]
-lemmas: read_slang -DFORMAL -DLDR_AXI_RREADY_HIGH -G RreadyHigh=1 --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
-latency: read_slang -DFORMAL -DLDR_AXI_RREADY_HIGH -G RreadyHigh=1 --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
-rules: read_slang -DFORMAL --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
+lemmas: read_slang -DFORMAL -DLDR_AXI_RREADY_HIGH -G RreadyHigh=1 --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_slot_if.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
+latency: read_slang -DFORMAL -DLDR_AXI_RREADY_HIGH -G RreadyHigh=1 --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_slot_if.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
+rules: read_slang -DFORMAL --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_slot_if.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
 prep -top ldr_axi_fv
 # RMW pushes are left free, which covers any write traffic as the read front end sees it.
 cutpoint w:u_wrap.u_axi.u_wr.rmw_push w:u_wrap.u_axi.u_wr.rmw_index_o w:u_wrap.u_axi.u_wr.rmw_addr_o
@@ -45,6 +45,7 @@ rtl/ldr_res_if.sv
 rtl/ldr_gf_pkg.sv
 rtl/ldr_enc.sv
 rtl/ldr_axi_pkg.sv
+rtl/ldr_slot_if.sv
 rtl/ldr_axi_rd.sv
 rtl/ldr_axi_wr.sv
 rtl/ldr_axi.sv

@@ -69,6 +69,7 @@ module ldr_axi_wrap
   ldr_axi_if #(.IdW(IdW)) axi ();
   ldr_shreq_if shreq ();
   ldr_res_if res ();
+  ldr_slot_if slot ();
 
   assign tbase.active = active_i;
   assign tbase.started = started_i;
@@ -132,6 +133,9 @@ module ldr_axi_wrap
   assign res.syndrome = '0;
   assign res.erase = '0;
 
+  // A lone group owns every processor slot.
+  assign slot.push_blocked = '0;
+
   /* verilator lint_off UNUSEDSIGNAL */
   // Fields that other units of the channel read.
   logic unused_fields;
@@ -144,6 +148,16 @@ module ldr_axi_wrap
     tbase.tx_state,
     tbase.tx_subframe,
     shreq.wr_stamp,
+    shreq.rd_group,
+    slot.ar_wait,
+    slot.ar_fire,
+    slot.open,
+    slot.open_next,
+    slot.last_next,
+    slot.rmw_next,
+    slot.rmw_addr,
+    slot.word_addr,
+    slot.word_flight,
     res.bad_chan,
     res.syndrome,
     res.erase
@@ -161,7 +175,8 @@ module ldr_axi_wrap
       .sched       (sched),
       .axi         (axi),
       .shreq       (shreq),
-      .res         (res)
+      .res         (res),
+      .slot        (slot)
   );
 
 endmodule

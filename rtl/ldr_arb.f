@@ -1,0 +1,1 @@
+rtl/ldr_arb.sv
