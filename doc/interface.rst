@@ -24,6 +24,9 @@ Parameters
    * - ``FrameCycles``
      - 4096
      - nominal frame length in core cycles, a power of two of at least 512
+   * - ``Groups``
+     - 1
+     - processing groups, 1 to 3, each with its own AXI4 target
 
 With ``WordsLog2`` below 19 the word address is taken from the low bits of
 ``AxADDR[21:3]`` and the upper bits alias.
@@ -114,6 +117,11 @@ AXI4 target
 The AXI4 target has the usual five channels with the ports ``s_axi_aw*``,
 ``s_axi_w*``, ``s_axi_b*``, ``s_axi_ar*`` and ``s_axi_r*`` listed in ``ldr_top``. The
 address is 22 bits (bytes), data 64 bits, strobes 8 bits and the ID ``IdW`` bits.
+Every ``s_axi_*`` port is a packed vector ``[Groups-1:0][W-1:0]``, where ``W`` is the
+width of one group's signal, and slice ``g`` is the target of processing group ``g``.
+With ``Groups`` = 1 the widths are those of release 1.0. Each group's target behaves as
+described below, except that another group's bursts and RMW reads can hold its ARREADY
+low, as the specification's section "Processing groups" sets out.
 AxLOCK, AxCACHE and AxPROT are accepted and ignored. An exclusive access is answered
 as a normal one with OKAY.
 

@@ -326,6 +326,94 @@ The write-path model (:doc:`models`) fixed these further rules:
 * Processor slots are shared by read beats and RMW reads in request order, so neither
   can starve the other.
 
+Processing groups
+-----------------
+
+A channel serves ``Groups`` processing groups (1 to 3, a parameter of ``ldr_top``). A
+group is one lockstep core cluster in every channel, so in fault-free channels its
+requests are identical on identical cluster cycles. Arbitration uses only the groups'
+requests and the state they leave in the channel, and needs no exchange. Group ``g``
+has its own AXI4 target on slice ``g`` of every ``s_axi_*`` port and its own AXI front
+end: AR gating, R buffer and credits, burst and ID order, write merge, RMW table and B
+order. The APB port, the streams, the interrupts, ``cluster_ce_o`` and
+``cluster_rst_o`` serve every group. With ``Groups`` = 1 the block is release 1.0,
+ports and timing included.
+
+Read slots
+~~~~~~~~~~
+
+At most one read burst is issuing in the channel. A processor slot goes to the next beat
+of that burst, and when no burst is issuing, to the oldest waiting RMW read of the
+group that owns the turn. The owner is a register, group 0 after reset and after a
+restart. A group asks for the turn in a slot when its ARVALID is high and not taken and
+its R buffer has room for a burst, or when an RMW read of its own waits and no hazard
+below holds it. At the end of every slot:
+
+* the owner keeps the turn while it asks, until a burst of its own has been accepted in
+  this turn;
+* otherwise the turn passes to the first group that asks, in the order owner + 1,
+  owner + 2, and so on modulo ``Groups``;
+* if no other group asks, the owner keeps the turn.
+
+ARREADY of group ``g`` in slot ``A`` needs every release 1.0 condition of its own (see
+`Read pipeline`_), and further that ``g`` owns the turn in ``A`` and that transmit slot
+``A + 5`` is free of the other groups. That holds when no other group has a burst
+issuing in ``A + 1``, or when another group's burst issues its last beat in ``A`` and
+``g`` has no RMW read waiting. Both are registered in slot ``A - 1`` from the groups'
+state and held requests (ARVALID stays high until the handshake), so no AXI input
+reaches any ARREADY and no slot is left free between bursts of different groups.
+
+The read latency stays 31 slots from each group's AR handshake for every fault case.
+Contention shows only as ARREADY low. A group that keeps asking from slot ``S`` owns the
+turn after at most ``Groups - 1`` turns of other groups, and a turn holds at most one
+burst start and the owner's RMW reads. Its burst is therefore accepted after the burst
+issuing in ``S``, at most ``Groups - 1`` further bursts of up to 16 beats and the RMW reads
+of those turns.
+
+Write pushes
+~~~~~~~~~~~~
+
+One processor push per slot enters the share write queue. The push is taken round robin
+over the groups that present one, in the order ``p + 1``, ``p + 2`` and so on modulo
+``Groups``, where ``p`` is the group that pushed last (0 after reset and after a
+restart). A push that is not taken, because another group was chosen or the write queue
+was full, is presented again unchanged by its group. A push refused by the write queue
+keeps its group chosen until it is taken. Only a restart withdraws a presented push.
+
+Cross-group hazards
+~~~~~~~~~~~~~~~~~~~
+
+An RMW is in flight from the slot its exchange read is requested from the share array
+until its merged word is pushed or it retires as uncorrectable. Its write-queue lookup
+is in the slot after the request, so it sees every push of an earlier slot. Three
+rules order the writes of different groups to one word:
+
+* A group does not present a table word for push while another group has an RMW in
+  flight on that word. The group presents the lowest ready table entry that is not held
+  back.
+* An RMW read is not requested while another group presents a push to its word that has
+  not been taken.
+* An RMW read is not requested while another group has an RMW in flight on its word.
+
+At most one RMW per word is therefore in flight over all groups, and a presented push is
+never held back afterwards. A push waits only for an RMW already in flight, and an RMW
+read only for a push already presented or an RMW already in flight, so no wait can close
+a cycle. Two RMWs of different groups on one word read in turn order, and the second
+merges onto the first one's pushed word. Every write to one word thus enters the write
+queue in one order, the same in every fault-free channel, and no merged word lands on a
+later write of another group. The visibility rule is unchanged: a group's B response is
+sent once all the burst's words are pushed, and every read accepted after that B, from
+any group, sees the write.
+
+Results and restart
+~~~~~~~~~~~~~~~~~~~
+
+A decoded word goes back to the group whose beat or RMW read used the slot, and the
+share request carries that group in ``shreq.rd_group``. A restart flushes every group in
+slot 0 of the new frame, as `Restart`_ describes for one. RMW reads still waiting,
+including those held back by a hazard, are dropped, and the turn and the push rotation
+return to group 0.
+
 Frame-edge updates
 ------------------
 
