@@ -346,8 +346,10 @@ At most one read burst is issuing in the channel. A processor slot goes to the n
 of that burst, and when no burst is issuing, to the oldest waiting RMW read of the
 group that owns the turn. The owner is a register, group 0 after reset and after a
 restart. A group asks for the turn in a slot when its ARVALID is high and not taken and
-its R buffer has room for a burst, or when an RMW read of its own waits and no hazard
-below holds it. At the end of every slot:
+its front end will have room for a burst in the next slot (fewer than 8 bursts
+outstanding, 16 credits free and no error burst sending beats), or when an RMW read of
+its own waits and no hazard below holds it. An RMW read that a hazard holds leaves the
+slot free. At the end of every active cycle:
 
 * the owner keeps the turn while it asks, until a burst of its own has been accepted in
   this turn;
@@ -357,18 +359,18 @@ below holds it. At the end of every slot:
 
 ARREADY of group ``g`` in slot ``A`` needs every release 1.0 condition of its own (see
 `Read pipeline`_), and further that ``g`` owns the turn in ``A`` and that transmit slot
-``A + 5`` is free of the other groups. That holds when no other group has a burst
-issuing in ``A + 1``, or when another group's burst issues its last beat in ``A`` and
-``g`` has no RMW read waiting. Both are registered in slot ``A - 1`` from the groups'
-state and held requests (ARVALID stays high until the handshake), so no AXI input
-reaches any ARREADY and no slot is left free between bursts of different groups.
+``A + 5`` is free of the other groups. That holds when no other group has a burst open
+in ``A``, or when another group's burst issues its last beat in ``A`` and ``g`` has no
+RMW read waiting. The turn and both conditions are registered in slot ``A - 1`` from the
+groups' state and held requests (ARVALID stays high until the handshake), so no AXI
+input reaches any ARREADY and no slot is left free between bursts of different groups.
 
 The read latency stays 31 slots from each group's AR handshake for every fault case.
 Contention shows only as ARREADY low. A group that keeps asking from slot ``S`` owns the
 turn after at most ``Groups - 1`` turns of other groups, and a turn holds at most one
 burst start and the owner's RMW reads. Its burst is therefore accepted after the burst
-issuing in ``S``, at most ``Groups - 1`` further bursts of up to 16 beats and the RMW reads
-of those turns.
+issuing in ``S``, at most ``Groups - 1`` further bursts of up to 16 beats, the RMW reads
+of those turns and its own RMW reads.
 
 Write pushes
 ~~~~~~~~~~~~
