@@ -1,7 +1,8 @@
 // Processor slots and write-queue pushes shared among the processing groups.
 module ldr_arb
   import ldr_pkg::*;
-  import ldr_axi_pkg::*;
+  import ldr_axi_pkg::WordSlots;
+  import ldr_axi_pkg::word_addr_t;
 #(
     parameter int unsigned Groups = 1
 ) (
@@ -63,6 +64,7 @@ module ldr_arb
   logic                        push_hold_q;  // the presented push was refused
   logic                        push_fire;
 
+  // GROUP PORTS
   for (genvar g = 0; g < Groups; g++) begin : g_group
     assign ar_wait[g] = slot[g].ar_wait;
     assign ar_fire[g] = slot[g].ar_fire;
@@ -74,6 +76,7 @@ module ldr_arb
     assign word_addr[g] = slot[g].word_addr;
     assign word_flight[g] = slot[g].word_flight;
     assign slot[g].push_blocked = push_blocked[g];
+    assign slot[g].rmw_hold = rmw_blocked[g];
 
     assign rd_valid[g] = group_req[g].rd_valid;
     assign rd_addr[g] = group_req[g].rd_addr;
@@ -171,13 +174,16 @@ module ldr_arb
   // GROUP SCHEDULES
   // A slot that belongs to another group is shown as a marker slot, which no processor
   // request takes. An open burst keeps its slots, and otherwise only the owner issues.
+  // A held RMW read is stopped in the group instead, which keeps the hazard compares off
+  // the ARREADY path. The owner may then take a burst in the slot its RMW read was
+  // counted on, and the read waits behind it.
   // The AR gate adds to the group's own gate that the slot after next is free of the
   // other groups: none issues, or one issues its last beat now and the owner has no RMW.
   assign any_open = |open;
 
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
-      req_ok[g] = open[g] || (!any_open && (owner_q == group_t'(g)) && !rmw_blocked[g]);
+      req_ok[g] = open[g] || (!any_open && (owner_q == group_t'(g)));
       ar_ok[g] = (owner_q == group_t'(g)) && (others_clear_q[g] ||
           ((sched.req_kind == SlotProc) && others_last_q[g] && rmw_clear_q[g]));
     end
@@ -237,8 +243,8 @@ module ldr_arb
     end else if (tbase.active && flush_i) begin
       push_hold_q <= 1'b0;
       push_last_q <= '0;
-    end else if (tbase.active) begin
-      push_hold_q <= proc.wr_valid && !proc.wr_ready;
+    end else begin
+      push_hold_q <= proc.wr_valid && !(tbase.active && proc.wr_ready);
       if (push_fire) begin
         push_last_q <= push_select;
       end
@@ -246,9 +252,7 @@ module ldr_arb
   end
 
   always_ff @(posedge clk_i) begin
-    if (tbase.active) begin
-      push_group_q <= push_select;
-    end
+    push_group_q <= push_select;
   end
 
 endmodule

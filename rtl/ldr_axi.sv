@@ -72,6 +72,7 @@ module ldr_axi
       .res_data_i      (res.data),
       .res_uncorr_i    (res_uncorr),
       .rmw_valid_i     (rmw_valid),
+      .rmw_hold_i      (slot.rmw_hold),
       .rmw_valid_next_i(rmw_valid_next),
       .rmw_multi_next_i(rmw_multi_next),
       .rmw_addr_i      (rmw_addr),

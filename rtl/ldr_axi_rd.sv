@@ -46,6 +46,7 @@ module ldr_axi_rd
 
     // RMW READS FROM THE WRITE FRONT END
     input  logic                        rmw_valid_i,
+    input  logic                        rmw_hold_i,        // held back by another group's write
     input  logic                        rmw_valid_next_i,  // one or more waiting next cycle
     input  logic                        rmw_multi_next_i,  // two or more waiting next cycle
     input  word_addr_t                  rmw_addr_i,
@@ -126,7 +127,7 @@ module ldr_axi_rd
   // The open burst goes first, so an RMW read queued in the AR cycle waits behind it.
   assign issue_slot = active_i && !flush_i && (req_kind_i == SlotProc);
   assign issue_beat = issue_slot && cur_valid_q;
-  assign issue_rmw = issue_slot && !cur_valid_q && rmw_valid_i;
+  assign issue_rmw = issue_slot && !cur_valid_q && rmw_valid_i && !rmw_hold_i;
 
   assign rd_valid_o = rst_ni && ((issue_beat && !cur_error_q) || issue_rmw);
   assign rd_addr_o = cur_valid_q ? cur_addr_q[AxiAddrW-1:WordOffsetW] : rmw_addr_i;

@@ -8,3 +8,4 @@ rtl/chk/ldr_scx_chk.sv
 rtl/chk/ldr_fault_chk.sv
 rtl/chk/ldr_scrub_chk.sv
 rtl/chk/ldr_regs_chk.sv
+rtl/chk/ldr_arb_chk.sv

@@ -18,6 +18,7 @@ interface ldr_slot_if;
 
   // from the arbiter
   logic       [WordSlots-1:0] push_blocked;  // another group's RMW on this word is in flight
+  logic                       rmw_hold;  // the oldest RMW read meets another group's write
 
   modport group(
       output ar_wait,
@@ -29,7 +30,8 @@ interface ldr_slot_if;
       output rmw_addr,
       output word_addr,
       output word_flight,
-      input push_blocked
+      input push_blocked,
+      input rmw_hold
   );
 
   modport arb(
@@ -42,7 +44,8 @@ interface ldr_slot_if;
       input rmw_addr,
       input word_addr,
       input word_flight,
-      output push_blocked
+      output push_blocked,
+      output rmw_hold
   );
 
   modport mon(
@@ -55,6 +58,7 @@ interface ldr_slot_if;
       input rmw_addr,
       input word_addr,
       input word_flight,
-      input push_blocked
+      input push_blocked,
+      input rmw_hold
   );
 endinterface

@@ -135,6 +135,7 @@ module ldr_axi_wrap
 
   // A lone group owns every processor slot.
   assign slot.push_blocked = '0;
+  assign slot.rmw_hold = 1'b0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Fields that other units of the channel read.

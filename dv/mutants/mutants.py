@@ -27,6 +27,7 @@ UNITS = {
     "codec": (["rtl/ldr_enc.sv", "rtl/ldr_dec*.sv"], "test-codec"),
     "share": (["rtl/ldr_share*.sv", "rtl/ldr_sram.sv"], "test-share"),
     "axi": (["rtl/ldr_axi*.sv"], "test-axi"),
+    "arb": (["rtl/ldr_arb*.sv"], "test-arb"),
     "link": (["rtl/ldr_link*.sv"], "test-link"),
     "xsched": (["rtl/ldr_xsched*.sv"], "test-xsched"),
     "frame": (["rtl/ldr_frame*.sv"], "test-frame"),
