@@ -74,7 +74,7 @@ clean:
 
 # SYNTHESIS AND LAYOUT
 # synth runs the flow's synthesis at full size and reports setup slack per clock on its
-# netlist. pnr lays out one unit (UNIT=link, axi, share, codec, xsched, frame, scx,
+# netlist. pnr lays out one unit (UNIT=link, axi, arb, share, codec, xsched, frame, scx,
 # scrub, fault, regs or top) at UNIT_WORDS_LOG2.
 FLOW_HOME ?= /opt/orfs/flow
 FLOW_CORES ?= 4
@@ -132,7 +132,7 @@ GLS_SOURCES := $(GLS_CELLS) syn/fakeram7_2048x39.sv $(GLS_NETLIST)
 .PHONY: gls
 
 gls:
-	$(call FLOW_RUN,gls) LDR_WORDS_LOG2=12 LDR_FRAME_CYCLES=512 synth
+	$(call FLOW_RUN,gls) LDR_WORDS_LOG2=12 LDR_FRAME_CYCLES=512 LDR_GROUPS=1 synth
 	@mkdir -p $(BUILD)/gls
 	$(IVERILOG) -g2012 -DLDR_GLS_NETLIST -o $(BUILD)/gls/top.vvp -s ldr_gls_top rtl/ldr_pkg.sv \
 	  $(GLS_SOURCES) dv/common/ldr_phy_model.sv dv/gls/ldr_gls_top.sv > $(BUILD)/gls/top_build.log 2>&1

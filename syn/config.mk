@@ -4,6 +4,7 @@ LDR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 LDR_UNIT ?= top
 LDR_WORDS_LOG2 ?= 19
 LDR_FRAME_CYCLES ?= 4096
+LDR_GROUPS ?= 3
 
 # RTL files in file-list order: package and interfaces, the unit lists, then the top
 LDR_HEAD := $(filter-out rtl/ldr_top.sv,$(shell grep -v '^-f' $(LDR_ROOT)/rtl/ldr.f))
@@ -14,6 +15,7 @@ LDR_FILES := $(LDR_HEAD) $(LDR_UNITS) rtl/ldr_top.sv
 # since the flow cannot take interface ports at the top.
 LDR_WRAPPER_link := ldr_link_lint dv/link/ldr_link_lint.sv
 LDR_WRAPPER_axi := ldr_axi_wrap dv/axi/ldr_axi_wrap.sv
+LDR_WRAPPER_arb := ldr_arb_wrap dv/arb/ldr_arb_wrap.sv
 LDR_WRAPPER_share := ldr_share_wrap dv/share/ldr_share_wrap.sv
 LDR_WRAPPER_codec := ldr_codec_lint dv/codec/ldr_codec_lint.sv
 LDR_WRAPPER_xsched := ldr_xsched_wrap dv/xsched/ldr_xsched_wrap.sv
@@ -24,7 +26,8 @@ LDR_WRAPPER_fault := ldr_fault_wrap dv/fault/ldr_fault_wrap.sv
 LDR_WRAPPER_regs := ldr_regs_wrap dv/regs/ldr_regs_wrap.sv
 ifeq ($(LDR_UNIT),top)
 export DESIGN_NAME = ldr_top
-export VERILOG_TOP_PARAMS = WordsLog2 $(LDR_WORDS_LOG2) FrameCycles $(LDR_FRAME_CYCLES)
+export VERILOG_TOP_PARAMS = WordsLog2 $(LDR_WORDS_LOG2) FrameCycles $(LDR_FRAME_CYCLES) \
+  Groups $(LDR_GROUPS)
 # The block is mapped unit by unit, since one flat mapping of all of it takes hours.
 export SYNTH_HIERARCHICAL = 1
 else
