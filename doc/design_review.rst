@@ -241,6 +241,49 @@ found later, in the landed RTL and at integration, and were fixed the same way.
      - test-axi ``axi_wr_backpressure``; test-top ``top_wb_lost_scrub`` and
        ``top_wb_lost_rebuild``
 
+Later review
+------------
+
+The plans for processing groups, the frame clock at every link phase and a late
+joiner's configuration were reviewed once more before that work started. Its findings
+keep the numbers of that review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - 11
+     - Group A writes word w in full and then v in part, and group B writes v in full
+       and then w in part. The write queue is full, so both full writes are refused and
+       held, while both RMW reads start. When the queue drains, each full write waits for
+       the other group's RMW, whose merged push waits behind that group's held full
+       write. All four channels hang, and no restart clears it.
+     - critical
+     - An RMW read waits while another group presents a push to its word that has not
+       been taken, or has an RMW in flight on it. A push waits only for RMWs whose read
+       is already issued, so a presented push is never held back and no wait closes a
+       cycle.
+     - formal-arb ``a_push_hazard``, ``a_rmw_hazard`` and ``a_flight_unique``; test-arb
+       ``arb_hazard`` and ``arb_full_queue``, which fail on a push or turn that waits
+       4,000 cycles; the top-level groups tests
+   * - 12
+     - A's RMW on w looks up the write queue three slots before its exchange slot. B's
+       full write to w enters the queue between the two, is not forwarded to A and is
+       not held, because A is not yet in flight. A's merge of the old word lands on top
+       of B's write after B has its response.
+     - critical
+     - An RMW is in flight from the slot its read is requested, whose write-queue lookup
+       is in the next slot, until its merged word is pushed. No push of another group
+       to its word is taken in that time. The drop rule of scrub and rebuild write-backs
+       cuts at the lookup, through the share stamp.
+     - formal-arb ``a_push_hazard``; test-arb, which checks every blocked table entry;
+       the top-level groups tests
+
 During a rebuild one channel is erased, so a further arbitrary fault is detected but
 cannot always be masked. This is outside the single-fault hypothesis, and the design
 makes no claim for it.

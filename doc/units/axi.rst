@@ -167,6 +167,30 @@ sent sees the whole burst, because every word was pushed before the B and the wr
 forwards queued data to later reads. A read that overlaps an RMW in flight returns the old
 value of that word. Exclusive accesses are treated as normal accesses and answered OKAY.
 
+Processing groups
+-----------------
+
+With ``Groups`` above 1 the top holds one ``ldr_axi`` per group, each with its own share
+request interface, and the group arbiter (``ldr_arb``) joins them on the processor port.
+The unit itself does not change its rules. It sees the slot schedule through the
+arbiter, which shows a slot that another group holds as a marker slot, so its AR gate
+and slot issue stay those of release 1.0. Through ``ldr_slot_if`` it reports to the
+arbiter:
+
+* ``ar_wait``: ARVALID high and not taken, with room for a burst in the next cycle
+  (the next value of the credit, burst-count and error-burst test);
+* ``ar_fire``, ``open``, ``open_next`` and ``last_next`` of the burst being issued;
+* ``rmw_next`` and the word of the oldest waiting RMW read;
+* the word of every table entry, and ``word_flight`` for the entries whose RMW read is
+  issued (``word_read_q``, set at the read and cleared when the entry is taken again).
+
+The arbiter returns ``push_blocked``, one bit per table entry, and ``rmw_hold``. A
+blocked entry is not chosen for a push, but a push already presented and refused stays
+selected, as before. ``rmw_hold`` stops the oldest RMW read from issuing in the slot,
+which leaves the slot free, and it does not enter the AR gate. With one group both are
+zero and the schedule is passed through unchanged, so the unit behaves exactly as
+release 1.0.
+
 Reset and start
 ---------------
 

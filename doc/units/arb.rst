@@ -1,0 +1,191 @@
+Group arbiter (ldr_arb)
+=======================
+
+``ldr_arb`` sits between the AXI front ends of the processing groups and the processor
+port of the share array. It decides which group may use each processor slot and which
+group's push enters the write queue, and it holds back the writes and RMW reads of one
+group that would break the order of another group's writes to the same word. With one
+group it passes every signal through unchanged, so the channel is release 1.0.
+
+The arbiter never touches a request. It works by showing each group its own copy of the
+slot schedule (``group_sched``), in which a slot that the group may not use is shown as
+a marker slot, and by refusing pushes through ``wr_ready``. The AXI front end of a group
+then behaves exactly as it does alone.
+
+.. list-table:: Module files
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``rtl/ldr_arb.sv``
+     - turn owner, AR and slot gates, read mux, push rotation, hazards
+   * - ``rtl/ldr_slot_if.sv``
+     - one group's slot claims and write table, towards the arbiter
+   * - ``rtl/chk/ldr_arb_chk.sv``
+     - bound checker
+   * - ``dv/arb/ldr_arb_wrap.sv``
+     - flat-port wrapper for lint and layout
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - modport
+     - use
+   * - ``tbase``
+     - ``ldr_time_if.dst``
+     - active cycles
+   * - ``sched``
+     - ``ldr_sched_if.dst``
+     - slot kinds of the channel
+   * - ``group_sched[Groups]``
+     - ``ldr_sched_if.src``
+     - slot kinds as each group sees them
+   * - ``slot[Groups]``
+     - ``ldr_slot_if.arb``
+     - AR requests, open burst, RMW reads and write table of each group
+   * - ``group_req[Groups]``
+     - ``ldr_shreq_if.share``
+     - share reads and pushes of each group
+   * - ``proc``
+     - ``ldr_shreq_if.requester``
+     - processor port of the share array, with ``rd_group``
+
+``ldr_slot_if`` carries, from the group: ``ar_wait`` (ARVALID high and not taken, with
+room for a burst in the next cycle), ``ar_fire``, ``open``, ``open_next`` and
+``last_next`` of the burst being issued, ``rmw_next`` and the word of the oldest waiting
+RMW read, and the words of the write table with ``word_flight`` for the RMWs whose read
+is issued. It carries back ``push_blocked``, one bit per table entry, and ``rmw_hold``
+for the oldest RMW read.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - reset and restart value
+     - meaning
+   * - ``owner_q``
+     - 0
+     - group that owns the turn
+   * - ``turn_done_q``
+     - 0
+     - the owner has had a burst accepted in this turn
+   * - ``others_clear_q[g]``
+     - 1
+     - no group other than ``g`` has a burst open in this slot
+   * - ``others_last_q[g]``
+     - 1
+     - every other group's open burst issues its last beat in this slot
+   * - ``rmw_clear_q[g]``
+     - 1
+     - group ``g`` has no RMW read waiting in this slot
+   * - ``push_last_q``
+     - 0
+     - group that pushed last
+   * - ``push_hold_q``, ``push_group_q``
+     - 0, any
+     - the presented push was refused, and its group
+
+The three lookahead flops are loaded in every cycle from the next state of the groups,
+like the AR gate flops inside each group. The owner and the push rotation change only in
+active cycles, and a restart returns them to their reset values so that a rejoining
+channel is in step with its peers.
+
+Slot gates
+----------
+
+A group sees a processor slot as its own (``req_kind``) when its burst is open, or when
+no burst is open and it owns the turn. Its oldest RMW read is then issued unless
+``rmw_hold`` holds it back, and the slot stays free. It sees the AR slot as free (``ar_kind``) when it owns the turn and either ``others_clear_q`` is set,
+or this slot is a processor slot, ``others_last_q`` is set and the group has no RMW read
+waiting. The gate is an AND of flops with the group's own gate, so no AXI input reaches
+any ARREADY. The owner rule itself is in the specification.
+
+We kept the AR gate of ``ldr_axi_rd`` unchanged and masked its schedule instead, so the
+latency proof and the AR reference of the AXI checker hold for every group as they are.
+
+Hazards
+-------
+
+The hazard logic compares, for every pair of groups, each table word of one with each
+word in flight of the other (``push_blocked``), and the oldest RMW read of one with the
+presented push and the words in flight of the other (``rmw_blocked``). At three groups
+that is 384 word comparators for the table and 48 for the RMW reads. A group picks the
+lowest table entry that is ready and not blocked, and keeps a refused push selected, so
+a presented push is never blocked afterwards.
+
+The comparators lie on the path from the group's table flops through ``wr_valid`` and
+``rd_valid`` to the share array's request stage. We stop a held RMW read with
+``rmw_hold`` inside the group rather than in its ``req_kind``, so they stay off the
+ARREADY path. The owner can then have a burst accepted in the slot in which its held
+RMW read was counted, and the read waits behind the burst.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what runs
+     - result
+   * - ``make test-arb``
+     - ``dv/arb/ldr_arb_tb.sv`` at 2 and 3 groups, tests ``arb_random``, ``arb_stream``,
+       ``arb_hazard`` and ``arb_full_queue``, 2 seeds, 200,000 cycles each
+     - pass
+   * - ``make formal-arb``
+     - ``dv/arb/ldr_arb.sby`` at 2 groups, unbounded (abc pdr)
+     - pass, about 10 s
+   * - ``make lint-arb``
+     - Verilator and slang on the wrapper at 1 and 3 groups, and a yosys check on
+       ``ldr_top`` at 3 groups that no AXI input reaches an ARREADY, AWREADY or WREADY
+       without a flop
+     - pass
+
+The testbench drives each group through ``dv/arb/ldr_arb_group.sv``, a model of the slot
+and push behaviour of ``ldr_axi`` from free inputs: a burst open with its remaining
+beats, the AR gate of release 1.0, RMW reads on chosen table entries and pushes of
+chosen entries. Every group's table holds the same eight words in its own order, so the
+groups meet on every word. Restarts come every 3,000 cycles on average. In every cycle
+the testbench compares the design with the rules of the specification, computed from
+what the groups show: the turn owner and the AR gate of each group, the slot kind each
+group sees, the push group and ``wr_ready`` of each group, the blocked table entries,
+``rmw_hold`` and ``rd_group``. It fails when a group asks for 4,000 cycles without owning the turn or a
+presented push waits that long, and when a test meets no hazard or, in
+``arb_stream``, leaves more than 3% of the processor slots free while every group asks.
+
+The proof uses the same group model with every stimulus free, two table entries per
+group on two words and ARVALID held until its handshake. It proves the checker's
+properties:
+
+* ``a_one_slot``, ``a_slot``, ``a_read_valid``: at most one group issues in a slot,
+  only in a processor slot it may use, and ``rd_group`` names it;
+* ``a_owner``, ``a_grant``: the turn passes only to a group that asked, or to group 0
+  at a restart, and only the owner has its AR gate open;
+* ``a_wait``: while a group asks without owning the turn, the other groups start at
+  most ``Groups - 1`` bursts;
+* ``a_push_hazard``, ``a_rmw_hazard``, ``a_flight_unique``: a taken push meets no RMW
+  of another group in flight on its word, a starting RMW read meets no presented push
+  and no RMW in flight of another group on its word, and no two groups have an RMW in
+  flight on one word;
+* ``a_push_hold``: a refused push stays presented, from the same group, until it is
+  taken or a restart withdraws it.
+
+The same properties run as concurrent assertions in the testbench and in every
+top-level test. The mutant rows of the unit are killed by ``make test-arb``.
+
+Limitations
+-----------
+
+* The wait bound is proved in bursts, not in cycles. The time a turn takes depends on the
+  group's bursts, its RMW reads and the schedule.
+* The proof and the testbench use a model of the group, not ``ldr_axi`` itself. The
+  top-level tests at 2 and 3 groups cover the pair.
+* The hazard comparators are sized for the full table of every group and were not timed
+  in layout at 480 MHz.
