@@ -121,7 +121,8 @@ Every ``s_axi_*`` port is a packed vector ``[Groups-1:0][W-1:0]``, where ``W`` i
 width of one group's signal, and slice ``g`` is the target of processing group ``g``.
 With ``Groups`` = 1 the widths are those of release 1.0. Each group's target behaves as
 described below, except that another group's bursts and RMW reads can hold its ARREADY
-low, as the specification's section "Processing groups" sets out.
+low and another group's writes can delay its B responses, as the specification's section
+"Processing groups" sets out.
 AxLOCK, AxCACHE and AxPROT are accepted and ignored. An exclusive access is answered
 as a normal one with OKAY.
 
