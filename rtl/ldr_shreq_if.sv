@@ -6,7 +6,10 @@ interface ldr_shreq_if;
   logic                 rd_valid;
   logic [WordAddrW-1:0] rd_addr;
   logic [StampW-1:0]    rd_stamp;  // share stamp at the request, kept for a write-back
+  // Only the processor port carries a group, and the fault capture is its reader.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [GroupW-1:0]    rd_group;  // processing group of a processor read, zero otherwise
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // write into the write queue
   logic                 wr_valid;

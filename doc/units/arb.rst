@@ -178,7 +178,10 @@ properties:
   taken or a restart withdraws it.
 
 The same properties run as concurrent assertions in the testbench and in every
-top-level test. The mutant rows of the unit are killed by ``make test-arb``.
+top-level test. The six mutant rows of the unit (``make mutants``) are all killed by
+``make test-arb``. A coverage build of ``make test-arb`` alone (``COVERAGE=1``, report
+by ``dv/cover/coverage.py``) covers 53 of 53 lines and 30 of 30 branches of
+``ldr_arb``.
 
 Limitations
 -----------
