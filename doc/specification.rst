@@ -27,6 +27,7 @@ The ports, their timing and the outcome of colliding requests are specified in
    units/codec
    units/share
    units/axi
+   units/arb
    units/link
    units/xsched
    units/frame
