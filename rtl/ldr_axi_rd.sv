@@ -51,6 +51,7 @@ module ldr_axi_rd
 
     // RMW READS FROM THE WRITE FRONT END
     input  logic                        rmw_valid_i,
+    input  logic                        rmw_hold_i,        // held back by another group's write
     input  logic                        rmw_valid_next_i,  // one or more waiting next cycle
     input  logic                        rmw_multi_next_i,  // two or more waiting next cycle
     input  word_addr_t                  rmw_addr_i,
@@ -58,7 +59,14 @@ module ldr_axi_rd
     output logic                        rmw_pop_o,
     output logic                        rmw_done_o,
     output logic       [WordIndexW-1:0] rmw_done_index_o,
-    output logic                        rmw_done_fail_o
+    output logic                        rmw_done_fail_o,
+
+    // SLOT ARBITRATION
+    output logic ar_wait_o,
+    output logic ar_fire_o,
+    output logic open_o,
+    output logic open_next_o,
+    output logic last_next_o
 );
 
   // SIZES
@@ -89,6 +97,7 @@ module ldr_axi_rd
   logic [CreditW-1:0] credit_used_q;
   logic [CreditW-1:0] credit_used_d;
   logic room_q;  // a slot, 16 credits and no error burst
+  logic room_d;
   logic clear_q;  // nothing waits, whatever the next slot
   logic clear_issue_q;  // nothing waits if the next slot issues
   logic ar_fire;
@@ -132,7 +141,7 @@ module ldr_axi_rd
   // The open burst goes first, so an RMW read queued in the AR cycle waits behind it.
   assign issue_slot = active_i && !flush_i && (req_kind_i == SlotProc);
   assign issue_beat = issue_slot && cur_valid_q;
-  assign issue_rmw = issue_slot && !cur_valid_q && rmw_valid_i;
+  assign issue_rmw = issue_slot && !cur_valid_q && rmw_valid_i && !rmw_hold_i;
 
   assign rd_valid_o = rst_ni && ((issue_beat && !cur_error_q) || issue_rmw);
   assign rd_addr_o = cur_valid_q ? cur_addr_q[AxiAddrW-1:WordOffsetW] : rmw_addr_i;
@@ -187,19 +196,28 @@ module ldr_axi_rd
   end
 
   // AR LOOKAHEAD
+  assign room_d = (burst_count_d < (BurstPtrW + 1)'(BurstSlots)) &&
+      (credit_used_d <= CreditW'(RbufBeats - MaxBurstBeats)) && !error_busy_d;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       room_q        <= 1'b1;
       clear_q       <= 1'b1;
       clear_issue_q <= 1'b1;
     end else begin
-      room_q <= (burst_count_d < (BurstPtrW + 1)'(BurstSlots)) &&
-          (credit_used_d <= CreditW'(RbufBeats - MaxBurstBeats)) && !error_busy_d;
+      room_q <= room_d;
       clear_q <= !cur_valid_d && !rmw_valid_next_i;
       clear_issue_q <= (!cur_valid_d || (cur_left_d == '0)) &&
           (!rmw_valid_next_i || (!rmw_multi_next_i && !cur_valid_d));
     end
   end
+
+  // SLOT ARBITRATION
+  assign ar_wait_o = arvalid_i && !ar_fire && room_d;
+  assign ar_fire_o = ar_fire;
+  assign open_o = cur_valid_q;
+  assign open_next_o = cur_valid_d;
+  assign last_next_o = (cur_left_d == '0);
 
   // RESULT RING
   // Every slot writes the entry it reads, so a result is due exactly ResultDelay slots later.

@@ -6,6 +6,10 @@ interface ldr_shreq_if;
   logic                 rd_valid;
   logic [WordAddrW-1:0] rd_addr;
   logic [StampW-1:0]    rd_stamp;  // share stamp at the request, kept for a write-back
+  // Only the processor port carries a group, and the fault capture is its reader.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [GroupW-1:0]    rd_group;  // processing group of a processor read, zero otherwise
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // write into the write queue
   logic                 wr_valid;
@@ -19,6 +23,7 @@ interface ldr_shreq_if;
       output rd_valid,
       output rd_addr,
       input rd_stamp,
+      output rd_group,
       output wr_valid,
       input wr_ready,
       output wr_addr,
@@ -39,5 +44,5 @@ interface ldr_shreq_if;
       input wr_stamp
   );
 
-  modport mon(input rd_valid, input rd_addr);
+  modport mon(input rd_valid, input rd_addr, input rd_group);
 endinterface
