@@ -126,6 +126,7 @@ module ldr_axi
   // Processor writes are never write-backs, so no read stamp is kept.
   assign shreq.wr_writeback = 1'b0;
   assign shreq.wr_stamp = '0;
+  assign shreq.rd_group = '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Read stamps matter only to scrub and rebuild write-backs.

@@ -17,6 +17,7 @@ module ldr_fault_cap
     // SHARE READS AND DECODED WORDS
     input logic                                     proc_rd_valid_i,
     input logic       [   WordsLog2-1:0]            proc_rd_addr_i,
+    input logic       [      GroupW-1:0]            proc_rd_group_i,
     input logic                                     scrub_rd_valid_i,
     input logic       [   WordsLog2-1:0]            scrub_rd_addr_i,
     input logic                                     rebuild_rd_valid_i,
@@ -58,6 +59,7 @@ module ldr_fault_cap
   typedef struct packed {
     logic                 valid;
     requester_e           requester;
+    logic [GroupW-1:0]    group;  // processor reads only
     logic [WordsLog2-1:0] addr;
   } req_t;
 
@@ -103,13 +105,13 @@ module ldr_fault_cap
   req_t                req_out;
 
   always_comb begin
-    req_in = '{valid: 1'b0, requester: ReqProc, addr: proc_rd_addr_i};
+    req_in = '{valid: 1'b0, requester: ReqProc, group: proc_rd_group_i, addr: proc_rd_addr_i};
     if (proc_rd_valid_i) begin
       req_in.valid = ~init_busy_i;
     end else if (scrub_rd_valid_i) begin
-      req_in = '{valid: ~init_busy_i, requester: ReqScrub, addr: scrub_rd_addr_i};
+      req_in = '{valid: ~init_busy_i, requester: ReqScrub, group: '0, addr: scrub_rd_addr_i};
     end else if (rebuild_rd_valid_i) begin
-      req_in = '{valid: ~init_busy_i, requester: ReqRebuild, addr: rebuild_rd_addr_i};
+      req_in = '{valid: ~init_busy_i, requester: ReqRebuild, group: '0, addr: rebuild_rd_addr_i};
     end
   end
 
@@ -185,10 +187,16 @@ module ldr_fault_cap
   assign take_uncorr = word_valid & any_uncorr;
 
   assign corr_addr = {
-    1'b1, 6'd0, corr_index, res_bad_chan_i[corr_index], req_out.requester, CapAddrW'(req_out.addr)
+    1'b1,
+    4'd0,
+    req_out.group,
+    corr_index,
+    res_bad_chan_i[corr_index],
+    req_out.requester,
+    CapAddrW'(req_out.addr)
   };
   assign uncorr_addr = {
-    1'b1, 6'd0, uncorr_index, ChanW'(0), req_out.requester, CapAddrW'(req_out.addr)
+    1'b1, 4'd0, req_out.group, uncorr_index, ChanW'(0), req_out.requester, CapAddrW'(req_out.addr)
   };
   assign corr_synd = {1'b1, 15'd0, res_syndrome_i[corr_index]};
   assign uncorr_synd = {1'b1, 15'd0, res_syndrome_i[uncorr_index]};

@@ -30,6 +30,10 @@ package ldr_pkg;
   localparam int unsigned StampW = 8;  // active-cycle stamp for write-back ordering
   localparam int unsigned IrqW = 8;
 
+  // PROCESSING GROUPS
+  localparam int unsigned MaxGroups = 3;
+  localparam int unsigned GroupW = 2;
+
   // READ PIPELINE, IN SLOTS
   localparam int unsigned ArToReq = 1;  // AR handshake to share request
   localparam int unsigned ReqToTx = 4;  // share request to flit launch
@@ -44,9 +48,9 @@ package ldr_pkg;
   // FRAME SCHEDULE, IN TRANSMIT SLOTS
   localparam int unsigned MarkerSlot = 0;
   localparam int unsigned Cmd1First = 1;
-  localparam int unsigned Cmd1Slots = 8;
-  localparam int unsigned Cmd2First = 32;
-  localparam int unsigned Cmd2Slots = 16;
+  localparam int unsigned Cmd1Slots = 10;
+  localparam int unsigned Cmd2First = 34;
+  localparam int unsigned Cmd2Slots = 20;
   localparam int unsigned CmdDeliverySlot = Cmd2First + Cmd2Slots + ReleaseDelay + 2;
   localparam int unsigned ScrubBlocks = 16;
   localparam int unsigned ScrubBlockSlots = 4;
@@ -183,8 +187,32 @@ package ldr_pkg;
     logic [NumChannels-1:0] exclude;
   } health_t;
 
-  // record of one source, words 0 to 7 from the low end
+  // agreed policy settings, record words 8 and 9
   typedef struct packed {
+    logic [20:0]          spare;  // zero
+    logic [7:0]           start_watchdog;  // frames
+    logic [7:0]           cmd_watchdog;  // frames
+    logic [3:0]           accuse_window;  // window of 2**w frames
+    logic [ErrCountW-1:0] accuse_threshold;  // errors per window that accuse
+    logic [3:0]           rebuild_rate;  // schedule setting while a pass runs
+    logic [1:0]           scrub_period;  // scrub in frames where frame mod 2**p is 0
+    logic                 scrub_en;
+  } settings_t;
+
+  localparam settings_t SettingsReset = '{
+      spare: '0,
+      start_watchdog: 8'd4,
+      cmd_watchdog: 8'd4,
+      accuse_window: 4'd4,
+      accuse_threshold: 16'd16,
+      rebuild_rate: 4'd6,
+      scrub_period: 2'd0,
+      scrub_en: 1'b1
+  };
+
+  // record of one source, words 0 to 9 from the low end
+  typedef struct packed {
+    settings_t              settings;  // words 9 and 8
     logic [PayloadW-1:0]    report;  // word 7, rotating report slice
     health_t                health;  // word 6
     cmd_word_t              command;  // word 5

@@ -1,12 +1,15 @@
-// Register configuration committed at frame edges, and command writes.
+// Register configuration committed at frame edges, agreed policy settings, and command writes.
 interface ldr_regcfg_if;
   import ldr_pkg::*;
 
-  logic [NumLinks-1:0][LinkCompW-1:0]    link_comp;
+  logic [NumLinks-1:0][LinkCompW-1:0]    link_comp;  // own setting, kept across a restart
+  settings_t                             own_settings;  // committed, sent in the record
+
+  // agreed settings, in force from the second edge after the write
   logic                                  scrub_en;
   logic [1:0]                            scrub_period;  // scrub in frames where frame mod 2**p is 0
-  logic [3:0]                            rebuild_rate;  // schedule setting while a pass runs
-  logic [ErrCountW-1:0]                     accuse_threshold;  // errors per window that accuse
+  logic [3:0]                            rebuild_rate;  // next frame's rate, steady from VoteSlot + 2
+  logic [ErrCountW-1:0]                  accuse_threshold;  // errors per window that accuse
   logic [3:0]                            accuse_window;  // window of 2**w frames
   logic [7:0]                            cmd_watchdog;  // frames
   logic [7:0]                            start_watchdog;  // frames
@@ -18,6 +21,7 @@ interface ldr_regcfg_if;
 
   modport regs(
       output link_comp,
+      output own_settings,
       output scrub_en,
       output scrub_period,
       output rebuild_rate,
@@ -32,6 +36,7 @@ interface ldr_regcfg_if;
 
   modport dst(
       input link_comp,
+      input own_settings,
       input scrub_en,
       input scrub_period,
       input rebuild_rate,

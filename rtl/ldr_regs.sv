@@ -1,8 +1,9 @@
-// APB4 register file with frame-edge commit of the configuration and agreed status copies.
+// APB4 register file with frame-edge commit, agreed policy settings and agreed status copies.
 module ldr_regs
   import ldr_pkg::*;
 #(
-    parameter int unsigned FrameCycles = FrameCyclesFull
+    parameter int unsigned FrameCycles = FrameCyclesFull,
+    parameter int unsigned Groups      = 1
 ) (
     input logic             clk_i,
     input logic             rst_ni,
@@ -22,7 +23,7 @@ module ldr_regs
   localparam int unsigned IrqStatusW = IrqW + 5;
   localparam int unsigned SubW = $clog2(NumChannels * ReportSlices);
   localparam logic [ApbDataW-1:0] IdValue = 32'h4c44_5243;
-  localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0001;
 
   typedef logic [ApbAddrW-1:0] addr_t;
   typedef logic [ApbDataW-1:0] data_t;
@@ -32,6 +33,7 @@ module ldr_regs
   // OFFSETS
   localparam addr_t AddrId = 12'h000;
   localparam addr_t AddrVersion = 12'h004;
+  localparam addr_t AddrGroups = 12'h008;
   localparam addr_t AddrLinkComp = 12'h040;
   localparam addr_t AddrScrub = 12'h044;
   localparam addr_t AddrRebuildRate = 12'h048;
@@ -55,6 +57,7 @@ module ldr_regs
     RegNone,
     RegId,
     RegVersion,
+    RegGroups,
     RegLinkComp,
     RegScrub,
     RegRebuildRate,
@@ -81,29 +84,20 @@ module ldr_regs
     AccessRespond
   } access_stage_e;
 
+  typedef logic [NumLinks-1:0][LinkCompW-1:0] link_comp_t;
+
+  // LINK_COMP is kept apart because a restart leaves it alone.
   typedef struct packed {
-    logic [NumLinks-1:0][LinkCompW-1:0] link_comp;
-    logic                               scrub_en;
-    logic [1:0]                         scrub_period;
-    logic [3:0]                         rebuild_rate;
-    logic [ErrCountW-1:0]               accuse_threshold;
-    logic [3:0]                         accuse_window;
-    logic [7:0]                         cmd_watchdog;
-    logic [7:0]                         start_watchdog;
-    logic [NumChannels-1:0][IrqW-1:0]   irq_enable;
+    settings_t                        settings;
+    logic [NumChannels-1:0][IrqW-1:0] irq_enable;
   } config_t;
 
-  localparam config_t ConfigReset = '{
-      link_comp: {NumLinks{LinkCompReset}},
-      scrub_en: 1'b1,
-      scrub_period: 2'd0,
-      rebuild_rate: 4'd6,
-      accuse_threshold: 16'd16,
-      accuse_window: 4'd4,
-      cmd_watchdog: 8'd4,
-      start_watchdog: 8'd4,
-      irq_enable: '1
-  };
+  localparam config_t ConfigReset = '{settings: SettingsReset, irq_enable: '1};
+  localparam link_comp_t LinkCompResetAll = {NumLinks{LinkCompReset}};
+
+  if (Groups < 1 || Groups > MaxGroups) begin : g_bad_groups
+    $fatal(1, "Groups must be from 1 to MaxGroups");
+  end
 
   // ADDRESS DECODE
   typedef struct packed {
@@ -131,6 +125,7 @@ module ldr_regs
       unique case (addr)
         AddrId: result.reg_id = RegId;
         AddrVersion: result.reg_id = RegVersion;
+        AddrGroups: result.reg_id = RegGroups;
         AddrLinkComp: result.reg_id = RegLinkComp;
         AddrScrub: result.reg_id = RegScrub;
         AddrRebuildRate: result.reg_id = RegRebuildRate;
@@ -206,36 +201,40 @@ module ldr_regs
   end
 
   // CONFIGURATION SHADOWS AND COMMIT
-  config_t shadow_q;
-  config_t committed_q;
-  config_t shadow_next;
-  logic    last_slot;
-  data_t   wdata;
+  config_t    shadow_q;
+  config_t    committed_q;
+  config_t    shadow_next;
+  link_comp_t link_shadow_q;
+  link_comp_t link_committed_q;
+  link_comp_t link_shadow_next;
+  logic       last_slot;
+  data_t      wdata;
 
   assign wdata = apb.pwdata;
   assign last_slot = tbase.active && tbase.slot == SlotW'(LastSlot);
 
   always_comb begin
     shadow_next = shadow_q;
+    link_shadow_next = link_shadow_q;
     if (write_ok) begin
       unique case (reg_q)
         RegLinkComp: begin
           for (int l = 0; l < NumLinks; l++) begin
-            shadow_next.link_comp[l] = wdata[8*l+:LinkCompW];
+            link_shadow_next[l] = wdata[8*l+:LinkCompW];
           end
         end
         RegScrub: begin
-          shadow_next.scrub_en = wdata[0];
-          shadow_next.scrub_period = wdata[5:4];
+          shadow_next.settings.scrub_en = wdata[0];
+          shadow_next.settings.scrub_period = wdata[5:4];
         end
-        RegRebuildRate: shadow_next.rebuild_rate = wdata[3:0];
+        RegRebuildRate: shadow_next.settings.rebuild_rate = wdata[3:0];
         RegAccuse: begin
-          shadow_next.accuse_threshold = wdata[15:0];
-          shadow_next.accuse_window = wdata[19:16];
+          shadow_next.settings.accuse_threshold = wdata[15:0];
+          shadow_next.settings.accuse_window = wdata[19:16];
         end
         RegWatchdog: begin
-          shadow_next.cmd_watchdog   = wdata[7:0];
-          shadow_next.start_watchdog = wdata[15:8];
+          shadow_next.settings.cmd_watchdog   = wdata[7:0];
+          shadow_next.settings.start_watchdog = wdata[15:8];
         end
         RegIrqSourceEnable: shadow_next.irq_enable = wdata;
         default: ;
@@ -255,15 +254,83 @@ module ldr_regs
     end
   end
 
-  assign regcfg.link_comp = committed_q.link_comp;
-  assign regcfg.scrub_en = committed_q.scrub_en;
-  assign regcfg.scrub_period = committed_q.scrub_period;
-  assign regcfg.rebuild_rate = committed_q.rebuild_rate;
-  assign regcfg.accuse_threshold = committed_q.accuse_threshold;
-  assign regcfg.accuse_window = committed_q.accuse_window;
-  assign regcfg.cmd_watchdog = committed_q.cmd_watchdog;
-  assign regcfg.start_watchdog = committed_q.start_watchdog;
+  // Only the core reset returns LINK_COMP to its reset value, so a restart never moves a
+  // frame edge.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      link_shadow_q <= LinkCompResetAll;
+      link_committed_q <= LinkCompResetAll;
+    end else if (tbase.active) begin
+      link_shadow_q <= link_shadow_next;
+      if (last_slot) begin
+        link_committed_q <= link_shadow_next;
+      end
+    end
+  end
+
+  assign regcfg.link_comp = link_committed_q;
+  assign regcfg.own_settings = committed_q.settings;
   assign regcfg.irq_enable = committed_q.irq_enable;
+
+  // AGREED SETTINGS
+  // Voters are the channels whose agreed health word shows them started, adopted and out of
+  // the cluster hold. A joiner stays in the hold until the restart, so its own settings are
+  // left out, and no channel votes during a restart hold. Each bit takes the side with more
+  // voters and the reset value on a tie, the empty set included.
+  settings_t                   vote;
+  settings_t                   next_q;  // from the delivery to the edge
+  settings_t                   agreed_q;
+  logic      [NumChannels-1:0] voter;
+
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      voter[c] = agree.rec[c].health.started & agree.rec[c].health.adopted
+               & ~agree.rec[c].health.cluster_hold;
+    end
+    for (int b = 0; b < $bits(settings_t); b++) begin
+      logic [2:0] ones;
+      logic [2:0] zeros;
+      ones  = '0;
+      zeros = '0;
+      for (int c = 0; c < NumChannels; c++) begin
+        ones  = ones + 3'(voter[c] & agree.rec[c].settings[b]);
+        zeros = zeros + 3'(voter[c] & !agree.rec[c].settings[b]);
+      end
+      if (ones > zeros) begin
+        vote[b] = 1'b1;
+      end else if (zeros > ones) begin
+        vote[b] = 1'b0;
+      end else begin
+        vote[b] = SettingsReset[b];
+      end
+    end
+    vote.spare = '0;
+  end
+
+  // A frame without a delivery votes as an empty set.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (tbase.active && fstat.restart)) begin
+      next_q   <= SettingsReset;
+      agreed_q <= SettingsReset;
+    end else if (tbase.active) begin
+      if (agree.valid) begin
+        next_q <= vote;
+      end else if (last_slot) begin
+        next_q   <= SettingsReset;
+        agreed_q <= next_q;
+      end
+    end
+  end
+
+  assign regcfg.scrub_en = agreed_q.scrub_en;
+  assign regcfg.scrub_period = agreed_q.scrub_period;
+  assign regcfg.accuse_threshold = agreed_q.accuse_threshold;
+  assign regcfg.accuse_window = agreed_q.accuse_window;
+  assign regcfg.cmd_watchdog = agreed_q.cmd_watchdog;
+  assign regcfg.start_watchdog = agreed_q.start_watchdog;
+
+  // The schedule looks ahead into the next frame and adds the edge itself.
+  assign regcfg.rebuild_rate = next_q.rebuild_rate;
 
   // COMMAND
   cmd_word_t cmd_q;
@@ -429,23 +496,24 @@ module ldr_regs
     unique case (reg_q)
       RegId: rdata = IdValue;
       RegVersion: rdata = VersionValue;
+      RegGroups: rdata[1:0] = 2'(Groups);
       RegLinkComp: begin
         for (int l = 0; l < NumLinks; l++) begin
-          rdata[8*l+:LinkCompW] = shadow_q.link_comp[l];
+          rdata[8*l+:LinkCompW] = link_shadow_q[l];
         end
       end
       RegScrub: begin
-        rdata[0]   = shadow_q.scrub_en;
-        rdata[5:4] = shadow_q.scrub_period;
+        rdata[0]   = shadow_q.settings.scrub_en;
+        rdata[5:4] = shadow_q.settings.scrub_period;
       end
-      RegRebuildRate: rdata[3:0] = shadow_q.rebuild_rate;
+      RegRebuildRate: rdata[3:0] = shadow_q.settings.rebuild_rate;
       RegAccuse: begin
-        rdata[15:0]  = shadow_q.accuse_threshold;
-        rdata[19:16] = shadow_q.accuse_window;
+        rdata[15:0]  = shadow_q.settings.accuse_threshold;
+        rdata[19:16] = shadow_q.settings.accuse_window;
       end
       RegWatchdog: begin
-        rdata[7:0]  = shadow_q.cmd_watchdog;
-        rdata[15:8] = shadow_q.start_watchdog;
+        rdata[7:0]  = shadow_q.settings.cmd_watchdog;
+        rdata[15:8] = shadow_q.settings.start_watchdog;
       end
       RegIrqSourceEnable: rdata = shadow_q.irq_enable;
       RegCmd: rdata = cmd_q;
@@ -508,6 +576,8 @@ module ldr_regs
     tbase.tx_subframe,
     agree.lost,
     agree.rec,
+    agreed_q.rebuild_rate,
+    agreed_q.spare,
     apb.pprot[2:1]
   };
 

@@ -81,6 +81,7 @@ module ldr_scrub
 
   assign scrub.rd_valid = rst_ni && scrub_fire;
   assign scrub.rd_addr = WordAddrW'(scrub_addr);
+  assign scrub.rd_group = '0;
 
   // REBUILD POINTER
   logic  busy_q;
@@ -99,6 +100,7 @@ module ldr_scrub
 
   assign rebuild.rd_valid = rst_ni && rebuild_fire;
   assign rebuild.rd_addr = WordAddrW'(pointer_q);
+  assign rebuild.rd_group = '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -39,6 +39,7 @@ module ldr_scx
     words[5]   = rec.command;
     words[6]   = rec.health[PayloadW-1:0];
     words[7]   = rec.report;
+    words[9:8] = rec.settings;
     return words;
   endfunction
 
@@ -49,11 +50,11 @@ module ldr_scx
     rec.command = words[5];
     rec.health[PayloadW-1:0] = words[6];
     rec.report = words[7];
+    rec.settings = words[9:8];
     return rec;
   endfunction
 
-  if (Cmd1Slots != RecordWords || Cmd2Slots != 2 * RecordWords ||
-      (RecordWords & (RecordWords - 1)) != 0) begin : g_bad_layout
+  if (Cmd1Slots != RecordWords || Cmd2Slots != 2 * RecordWords) begin : g_bad_layout
     $fatal(1, "command slots do not hold one record per round-1 pass and two per round-2 pass");
   end
 
@@ -121,6 +122,7 @@ module ldr_scx
     rec_new.command = own.command;
     rec_new.health = own.health;
     rec_new.report = own.report;
+    rec_new.settings = regcfg.own_settings;
   end
 
   always_ff @(posedge clk_i) begin
@@ -147,8 +149,8 @@ module ldr_scx
   assign rx_cmd2 = tbase.active & cmd.rx_valid & (cmd.rx_kind == SlotCmd2);
   assign rx_off2 = cmd.rx_slot - slot_t'(Cmd2First);
   assign rx_word_idx1 = WordIdxW'(cmd.rx_slot - slot_t'(Cmd1First));
-  assign rx_word_idx2 = rx_off2[WordIdxW-1:0];
-  assign rx_pos2 = rx_off2[WordIdxW];
+  assign rx_pos2 = rx_off2 >= slot_t'(RecordWords);
+  assign rx_word_idx2 = WordIdxW'(rx_pos2 ? rx_off2 - slot_t'(RecordWords) : rx_off2);
 
   for (genvar l = 0; l < NumLinks; l++) begin : g_rx
     logic [PayloadW-1:0] word_in;
@@ -213,8 +215,8 @@ module ldr_scx
   assign next_off1 = next_slot - slot_t'(Cmd1First);
   assign next_off2 = next_slot - slot_t'(Cmd2First);
   assign next_word_idx1 = next_off1[WordIdxW-1:0];
-  assign next_word_idx2 = next_off2[WordIdxW-1:0];
-  assign next_pos2 = next_off2[WordIdxW];
+  assign next_pos2 = next_off2 >= slot_t'(RecordWords);
+  assign next_word_idx2 = WordIdxW'(next_pos2 ? next_off2 - slot_t'(RecordWords) : next_off2);
   assign own_words = record_words(own_rec_q);
 
   always_comb begin

@@ -6,6 +6,7 @@ interface ldr_shreq_if;
   logic                 rd_valid;
   logic [WordAddrW-1:0] rd_addr;
   logic [StampW-1:0]    rd_stamp;  // share stamp at the request, kept for a write-back
+  logic [GroupW-1:0]    rd_group;  // processing group of a processor read, zero otherwise
 
   // write into the write queue
   logic                 wr_valid;
@@ -19,6 +20,7 @@ interface ldr_shreq_if;
       output rd_valid,
       output rd_addr,
       input rd_stamp,
+      output rd_group,
       output wr_valid,
       input wr_ready,
       output wr_addr,
@@ -39,5 +41,5 @@ interface ldr_shreq_if;
       input wr_stamp
   );
 
-  modport mon(input rd_valid, input rd_addr);
+  modport mon(input rd_valid, input rd_addr, input rd_group);
 endinterface

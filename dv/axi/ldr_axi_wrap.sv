@@ -144,6 +144,7 @@ module ldr_axi_wrap
     tbase.tx_state,
     tbase.tx_subframe,
     shreq.wr_stamp,
+    shreq.rd_group,
     res.bad_chan,
     res.syndrome,
     res.erase

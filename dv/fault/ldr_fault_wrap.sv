@@ -24,6 +24,7 @@ module ldr_fault_wrap
     input logic [NumCodewords-1:0][SyndW-1:0] res_syndrome_i,
     input logic [NumLinks-1:0] rd_valid_i,  // processor, scrub, rebuild
     input logic [NumLinks-1:0][WordAddrW-1:0] rd_addr_i,
+    input logic [GroupW-1:0] proc_rd_group_i,
 
     // LINKS AND EXCHANGE
     input logic    [   NumLinks-1:0] crc_error_i,
@@ -113,10 +114,13 @@ module ldr_fault_wrap
 
   assign proc_mon.rd_valid = rd_valid_i[0];
   assign proc_mon.rd_addr = rd_addr_i[0];
+  assign proc_mon.rd_group = proc_rd_group_i;
   assign scrub_mon.rd_valid = rd_valid_i[1];
   assign scrub_mon.rd_addr = rd_addr_i[1];
+  assign scrub_mon.rd_group = '0;
   assign rebuild_mon.rd_valid = rd_valid_i[2];
   assign rebuild_mon.rd_addr = rd_addr_i[2];
+  assign rebuild_mon.rd_group = '0;
 
   assign link_stat0.aligned = 1'b1;
   assign link_stat0.crc_error = crc_error_i[0];
@@ -133,6 +137,7 @@ module ldr_fault_wrap
   assign agree.lost = agree_lost_i;
 
   assign regcfg.link_comp = '0;
+  assign regcfg.own_settings = '0;
   assign regcfg.scrub_en = scrub_en_i;
   assign regcfg.scrub_period = scrub_period_i;
   assign regcfg.rebuild_rate = '0;

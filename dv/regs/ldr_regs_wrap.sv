@@ -2,7 +2,8 @@
 module ldr_regs_wrap
   import ldr_pkg::*;
 #(
-    parameter int unsigned FrameCycles = FrameCyclesFull
+    parameter int unsigned FrameCycles = FrameCyclesFull,
+    parameter int unsigned Groups      = 1
 ) (
     input logic             clk_i,
     input logic             rst_ni,
@@ -48,6 +49,7 @@ module ldr_regs_wrap
 
     // CONFIGURATION
     output logic      [   NumLinks-1:0][LinkCompW-1:0] link_comp_o,
+    output settings_t                                  own_settings_o,
     output logic                                       scrub_en_o,
     output logic      [            1:0]                scrub_period_o,
     output logic      [            3:0]                rebuild_rate_o,
@@ -114,7 +116,8 @@ module ldr_regs_wrap
   assign sstat.deliver = deliver_i;
 
   ldr_regs #(
-      .FrameCycles(FrameCycles)
+      .FrameCycles(FrameCycles),
+      .Groups     (Groups)
   ) u_regs (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -133,6 +136,7 @@ module ldr_regs_wrap
   assign pready_o = apb.pready;
   assign pslverr_o = apb.pslverr;
   assign link_comp_o = regcfg.link_comp;
+  assign own_settings_o = regcfg.own_settings;
   assign scrub_en_o = regcfg.scrub_en;
   assign scrub_period_o = regcfg.scrub_period;
   assign rebuild_rate_o = regcfg.rebuild_rate;

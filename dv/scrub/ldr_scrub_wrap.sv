@@ -60,6 +60,7 @@ module ldr_scrub_wrap
 
   // CONFIGURATION
   assign regcfg.link_comp = '0;
+  assign regcfg.own_settings = '0;
   assign regcfg.scrub_en = scrub_en_i;
   assign regcfg.scrub_period = scrub_period_i;
   assign regcfg.rebuild_rate = '0;
@@ -119,6 +120,7 @@ module ldr_scrub_wrap
   logic unused_outputs;
   assign unused_outputs = ^{scrub.rd_addr, scrub.wr_addr, scrub.wr_share, scrub.wr_writeback,
                             scrub.wr_stamp, rebuild.rd_addr, rebuild.wr_addr, rebuild.wr_share,
-                            rebuild.wr_writeback, rebuild.wr_stamp};
+                            rebuild.wr_writeback, rebuild.wr_stamp, scrub.rd_group,
+                            rebuild.rd_group, regcfg.own_settings};
 
 endmodule

@@ -194,6 +194,7 @@ module tb_scrub;
   assign proc.rd_valid = rst_n && proc_traffic && (sched.req_kind == SlotProc) &&
       (proc_jam || $urandom_range(1) == 0);
   assign proc.rd_addr = WordAddrW'({$urandom_range(3), 2'b00});
+  assign proc.rd_group = '0;
 
   function automatic int scrub_word(int frame, int p, int offset);
     return (((frame >> p) * 64) + offset) % Words;

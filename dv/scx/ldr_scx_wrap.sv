@@ -31,6 +31,7 @@ module ldr_scx_wrap
     input logic                                  cluster_run_i,
     input logic                                  restart_i,
     input logic      [NumChannels-1:0][IrqW-1:0] irq_enable_i,
+    input settings_t                             own_settings_i,
 
     // AGREED RECORDS AND STATUS
     output logic                                     agree_valid_o,
@@ -102,6 +103,7 @@ module ldr_scx_wrap
   assign fstat.ev_rebuild_done = 1'b0;
   assign fstat.ev_cmd_done = 1'b0;
   assign regcfg.link_comp = '0;
+  assign regcfg.own_settings = own_settings_i;
   assign regcfg.scrub_en = 1'b0;
   assign regcfg.scrub_period = '0;
   assign regcfg.rebuild_rate = '0;

@@ -47,6 +47,7 @@ module ldr_share_wrap
   // REQUESTERS
   assign proc_req.rd_valid = rd_valid_i[0];
   assign proc_req.rd_addr = rd_addr_i[0];
+  assign proc_req.rd_group = '0;
   assign proc_req.wr_valid = wr_valid_i[0];
   assign proc_req.wr_addr = wr_addr_i[0];
   assign proc_req.wr_share = wr_share_i[0];
@@ -54,6 +55,7 @@ module ldr_share_wrap
   assign proc_req.wr_stamp = wr_stamp_i[0];
   assign scrub_req.rd_valid = rd_valid_i[1];
   assign scrub_req.rd_addr = rd_addr_i[1];
+  assign scrub_req.rd_group = '0;
   assign scrub_req.wr_valid = wr_valid_i[1];
   assign scrub_req.wr_addr = wr_addr_i[1];
   assign scrub_req.wr_share = wr_share_i[1];
@@ -61,6 +63,7 @@ module ldr_share_wrap
   assign scrub_req.wr_stamp = wr_stamp_i[1];
   assign rebuild_req.rd_valid = rd_valid_i[2];
   assign rebuild_req.rd_addr = rd_addr_i[2];
+  assign rebuild_req.rd_group = '0;
   assign rebuild_req.wr_valid = wr_valid_i[2];
   assign rebuild_req.wr_addr = wr_addr_i[2];
   assign rebuild_req.wr_share = wr_share_i[2];
@@ -89,5 +92,9 @@ module ldr_share_wrap
       .rd         (share_rd),
       .init_busy_o(init_busy_o)
   );
+
+  // Groups matter only to the fault captures.
+  logic unused_groups;
+  assign unused_groups = ^{proc_req.rd_group, scrub_req.rd_group, rebuild_req.rd_group};
 
 endmodule

@@ -46,6 +46,13 @@ module tb_share
   ldr_shreq_if proc_req ();
   ldr_shreq_if scrub_req ();
   ldr_shreq_if rebuild_req ();
+
+  assign proc_req.rd_group = '0;
+  assign scrub_req.rd_group = '0;
+  assign rebuild_req.rd_group = '0;
+
+  logic unused_groups;
+  assign unused_groups = ^{proc_req.rd_group, scrub_req.rd_group, rebuild_req.rd_group};
   ldr_shrd_if share_rd ();
 
   ldr_share #(
