@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed against the requirements before design work started, and it was
 reviewed a second time after the first fixes. Every case below was worked through the
-plan step by step and held. The plan was then fixed as shown. Cases 17 to 26 were
+plan step by step and held. The plan was then fixed as shown. Cases 17 to 27 were
 found later, in the landed RTL and at integration, and were fixed the same way.
 
 .. list-table::
@@ -212,7 +212,6 @@ found later, in the landed RTL and at integration, and were fixed the same way.
        shows itself joining in every frame block majority commands, and was replaced.
      - test-fault joins with a counting command and with a faulty channel showing a
        join in every frame and in every other frame; test-top ``top_cmd_join_watchdog``
-       (a known failure, see the README)
    * - 24
      - A scrub or rebuild write-back that finds its queue full is lost with no sign, so
        the scrub bound can be missed unseen.
@@ -240,6 +239,24 @@ found later, in the landed RTL and at integration, and were fixed the same way.
        slack cycles.
      - test-axi ``axi_wr_backpressure``; test-top ``top_wb_lost_scrub`` and
        ``top_wb_lost_rebuild``
+   * - 27
+     - A joiner is adopted before the restart, so its configuration registers hold
+       their reset values while its peers' software has written other settings. With a
+       command watchdog of 3 in the peers and 4 in the joiner, the peers execute a
+       majority command one edge before the joiner, its mask differs, and it is accused
+       and excluded. A copy of the settings at adoption is not enough. If the peers
+       change a setting after the join and a faulty channel forces a majority restart,
+       the joiner restarts four frames before its peers and never rejoins lockstep.
+     - major
+     - Every policy setting is agreed data. Each channel sends its committed settings
+       in record words 8 and 9, and every channel uses the bitwise majority of the
+       channels whose agreed health word shows them started, adopted and out of the
+       cluster hold, with the reset value on a tie. A joiner's own settings are left out
+       until the restart, and a change takes effect at the second edge after the write
+       in every channel. The record grows to 10 words and the command phase to 30
+       slots, and ``LINK_COMP``, which is the channel's own, survives a restart.
+     - test-regs (voters, ties, empty set and timing against a model); test-top
+       ``top_cmd_join_watchdog``, ``top_throughput_full``
 
 During a rebuild one channel is erased, so a further arbitrary fault is detected but
 cannot always be masked. This is outside the single-fault hypothesis, and the design

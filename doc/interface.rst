@@ -189,8 +189,8 @@ Every outcome below is identical in every fault-free channel.
        queued in the slot of the scrub read or later
    * - configuration commit and requests in flight
      - configuration written in frame ``n`` is committed at the edge that ends frame
-       ``n``; schedule settings take effect at the start of frame ``n + 2``, so no
-       accepted beat changes slot
+       ``n``, and agreed settings, the schedule included, take effect at the start of
+       frame ``n + 2``, so no accepted beat changes slot
    * - read burst that crosses a frame edge, the command phase or a scrub block
      - the first-beat latency is unchanged; later beats show gaps
 
@@ -221,13 +221,20 @@ other cycle. A transfer with its setup phase in cycle ``S`` therefore completes 
   and ignore PSTRB. PPROT[2:1] are ignored.
 * Bits not listed for a register read as zero and ignore writes.
 
+``GROUPS`` reads the ``Groups`` parameter of the build. The reset column of the table
+gives the value of the default build (one group).
+
 Configuration registers (RW, ``0x040`` to ``0x054``) are written into shadow registers
 and read back from them, so a read returns the last value written even before it is
-committed. At the end of the last slot of every frame the shadows are committed, and
-the committed values take effect from slot 0 of the next frame identically in every
-channel. A write in frame ``n``, the last slot included, is committed at the edge that
-ends frame ``n``. ``REBUILD_RATE`` is a schedule setting, so it changes the schedule at the
-start of frame ``n + 2``.
+committed. At the end of the last slot of every frame the shadows are committed. A write
+in frame ``n``, the last slot included, is committed at the edge that ends frame ``n``.
+
+* ``LINK_COMP`` and ``IRQ_SOURCE_ENABLE`` take effect from slot 0 of frame ``n + 1``.
+* ``SCRUB``, ``REBUILD_RATE``, ``ACCUSE`` and ``WATCHDOG`` are policy settings. Their
+  committed values are sent in the record of frame ``n + 1``, and the bitwise majority
+  of the channels that have run since the last restart or power-up start takes effect
+  at the start of frame ``n + 2`` in every channel. The rule and the voters are given in
+  :doc:`specification`, section Agreed policy settings.
 
 A write to ``CMD`` passes the command word, with its reserved bits zero, to the command
 phase in the first cluster cycle after the PREADY cycle. It is not held for an edge.
@@ -269,9 +276,11 @@ shows the same four values on the same cluster cycle.
 
 A restart clears, in its slot-0 cycle, ``IRQ_STATUS``, ``IRQ_ENABLE``, ``CMD``, the
 ``HEALTH``, ``WB_LOST`` and ``REPORT`` copies and the nibbles gathered for ``WB_LOST``,
-and returns every configuration register, shadow and committed value, to its reset
-value. A core reset does the same. The restart also clears the lost write-back count of
-every channel at its edge, so the counts start again from zero.
+and returns every configuration register except ``LINK_COMP`` to its reset value, the
+shadow, committed and agreed values alike. ``LINK_COMP`` keeps its shadow and committed
+values, so a restart never moves a frame edge. A core reset clears the same state and
+also returns ``LINK_COMP`` to its reset value. The restart also clears the lost
+write-back count of every channel at its edge, so the counts start again from zero.
 
 .. list-table::
    :header-rows: 1
@@ -291,11 +300,18 @@ every channel at its edge, so the counts start again from zero.
    * - ``0x004``
      - ``VERSION``
      - RO
-     - ``0x00010000``
+     - ``0x00010001``
      - Register map version.
 
        * ``15:0`` ``MINOR`` minor version
        * ``31:16`` ``MAJOR`` major version
+   * - ``0x008``
+     - ``GROUPS``
+     - RO
+     - ``0x00000001``
+     - Processing groups.
+
+       * ``1:0`` ``COUNT`` number of processing groups (Groups)
    * - ``0x040``
      - ``LINK_COMP``
      - RW

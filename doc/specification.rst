@@ -208,8 +208,8 @@ alignment whatever the length of the reset.
 Frame schedule
 --------------
 
-The schedule is a pure function of the transmit slot number and of configuration
-committed at frame edges, identical in every channel. The type of a slot names what
+The schedule is a pure function of the transmit slot number and of the agreed settings,
+identical in every channel. The type of a slot names what
 its flit carries.
 
 .. list-table::
@@ -222,10 +222,10 @@ its flit carries.
      - 0
      - control flit
    * - command round 1
-     - 1 to 8
+     - 1 to 10
      - this channel's single-source record
    * - command round 2
-     - 32 to 47
+     - 34 to 53
      - relays of the other sources' records
    * - scrub
      - 16 blocks of 4 slots, block ``b`` at ``S - 8 + b * S`` with ``S = FrameCycles / 16``
@@ -239,8 +239,8 @@ its flit carries.
 
 Scrub slots are reserved whether or not the scrubber runs. Command-phase positions are
 fixed parameters. A schedule setting written in frame ``n`` takes effect at the start
-of frame ``n + 2``. With the defaults a full-size frame offers 4,095 - 1 - 24 - 64 =
-4,006 processor slots, 97.8% of active cycles.
+of frame ``n + 2``. With the defaults a full-size frame offers 4,095 - 1 - 30 - 64 =
+4,000 processor slots, 97.7% of active cycles.
 
 Read pipeline
 -------------
@@ -329,7 +329,8 @@ The write-path model (:doc:`models`) fixed these further rules:
 Frame-edge updates
 ------------------
 
-Fault state, committed configuration and the cluster reset change only at frame edges.
+Fault state, committed configuration, agreed settings and the cluster reset change only
+at frame edges.
 Such a register is loaded in the active cycle of the last slot of a frame and holds its
 new value from the next cycle, through the slack cycles and the whole next frame. An
 event of the edge (restart, rebuild start, the events reported to the registers) is one
@@ -340,8 +341,8 @@ fault-free channel makes the same decision at the same edge.
 Command phase and source-congruent exchange
 -------------------------------------------
 
-Every frame each channel sends a single-source record of ``RecordWords`` (8) payload
-words, 256 bits. The record is built in the active cycle of slot 0 and sent unchanged in
+Every frame each channel sends a single-source record of ``RecordWords`` (10) payload
+words, 320 bits. The record is built in the active cycle of slot 0 and sent unchanged in
 round 1. Its layout is ``ldr_pkg::record_t``, word ``w`` being bits ``32w+31 .. 32w``.
 
 .. list-table::
@@ -383,12 +384,16 @@ round 1. Its layout is ``ldr_pkg::record_t``, word ``w`` being bits ``32w+31 .. 
    * - 7
      - 255..224
      - report slice ``n mod 16`` of frame ``n``
+   * - 8, 9
+     - 319..256
+     - committed policy settings (``settings_t``), see Agreed policy settings
 
 The default record is all zeros. It stands for a source that sends nothing, is not
 locked and has no command.
 
-Round 1 uses transmit slots ``Cmd1First + w`` (1 to 8) and sends word ``w`` of the own
-record on all three links. Round 2 uses transmit slots ``Cmd2First + 8i + w`` (32 to 47).
+Round 1 uses transmit slots ``Cmd1First + w`` (1 to 10) and sends word ``w`` of the own
+record on all three links. Round 2 uses transmit slots ``Cmd2First + 10i + w`` (34 to
+53), so round 1 is released (slot 32) before round 2 starts.
 On the link to channel ``m`` it relays word ``w`` of the record that this channel
 received in round 1 from relayed source ``i``, where the two relayed sources are the
 channels other than ``m`` and this channel, lower number first (``i`` = 0). Every word
@@ -400,8 +405,8 @@ For each remote source ``s`` a channel holds three copies of each word: the dire
 from round 1 and the relays from the two channels other than ``s`` and itself. The
 agreed word is their bitwise majority. A channel uses its own record for itself. The
 four agreed records are delivered on ``agree`` in the active cycle of slot
-``CmdDeliverySlot`` (72): the last round-2 flit is released at slot 69, its data is
-registered in slot 70 and the vote is registered in slot 71. With one arbitrarily
+``CmdDeliverySlot`` (78): the last round-2 flit is released at slot 75, its data is
+registered in slot 76 and the vote is registered in slot 77. With one arbitrarily
 faulty channel, every fault-free channel delivers the same four records, and the record
 of a fault-free source is delivered as sent. Each lost copy is also counted per link
 (``agree.lost``). The agreed records and ``irq_agreed_o`` change in the delivery slot
@@ -548,14 +553,136 @@ A word with both corrected and uncorrectable codewords is captured as uncorrecta
 only, while its named symbol errors are still counted. Slice 15 counts, in its low half,
 the uncorrectable words of rebuild reads since the last pass started, and in its high
 half the scrub passes completed, one at the edge of every scrubbed frame ``n`` in which
-the low ``WordsLog2 - 6`` bits of ``n >> p`` are all ones. A capture's address slice holds the word address in bits 18..0, the requester
-(``requester_e``: 0 processor, 1 scrub, 2 rebuild) in bits 20..19, the channel named by
-the decoder in bits 22..21 (zero for an uncorrectable word), the codeword index in bits
-24..23 and a valid bit in bit 31. Its syndrome slice holds ``{S2, S1}`` of that codeword
-in bits 15..0 and the valid bit in bit 31. The codeword is the lowest-numbered one that
-was corrected, or uncorrectable. A symbol error is counted once per word for each
-channel that one of its codewords names. Every decoded word counts, whether it was
-requested by the processor, the scrubber or the rebuild.
+the low ``WordsLog2 - 6`` bits of ``n >> p`` are all ones. A capture's address slice
+has the layout below. Its syndrome slice holds ``{S2, S1}`` of that codeword in bits
+15..0 and the valid bit in bit 31.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 18..0
+     - word address
+   * - 20..19
+     - requester (``requester_e``: 0 processor, 1 scrub, 2 rebuild)
+   * - 22..21
+     - channel named by the decoder, zero for an uncorrectable word
+   * - 24..23
+     - codeword index
+   * - 26..25
+     - processing group of a processor read (``rd_group`` of the request), zero for
+       scrub and rebuild
+   * - 30..27
+     - zero
+   * - 31
+     - valid
+
+The codeword is the lowest-numbered one that was corrected, or uncorrectable. A symbol
+error is counted once per word for each channel that one of its codewords names. Every
+decoded word counts, whether it was requested by the processor, the scrubber or the
+rebuild.
+
+Agreed policy settings
+----------------------
+
+Every setting that changes a decision, an accusation, a command count or what is read or
+written in a shared slot is agreed data. Each channel sends its committed settings in
+record words 8 and 9 of every frame, and every channel decides with the bitwise majority
+of the delivered settings. A joiner therefore uses its peers' settings from its first
+delivery on, and a change the peers make after the join reaches the joiner at the same
+edge. The covered fields and their place in ``ldr_pkg::settings_t`` are listed below.
+Record bit ``256 + b`` carries settings bit ``b``, and bits 63..43 are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register field
+     - ``settings_t`` field
+     - bits
+     - used by
+   * - ``SCRUB.ENABLE``
+     - ``scrub_en``
+     - 0
+     - scrub reads, completed scrub passes
+   * - ``SCRUB.PERIOD``
+     - ``scrub_period``
+     - 2..1
+     - scrub reads, completed scrub passes
+   * - ``REBUILD_RATE.RATE``
+     - ``rebuild_rate``
+     - 6..3
+     - slot schedule while a pass runs
+   * - ``ACCUSE.THRESHOLD``
+     - ``accuse_threshold``
+     - 22..7
+     - accusation by count
+   * - ``ACCUSE.WINDOW``
+     - ``accuse_window``
+     - 26..23
+     - accusation windows
+   * - ``WATCHDOG.CMD``
+     - ``cmd_watchdog``
+     - 34..27
+     - command execution and expiry
+   * - ``WATCHDOG.START``
+     - ``start_watchdog``
+     - 42..35
+     - power-up start
+
+The other writable registers are not covered.
+
+* ``LINK_COMP`` holds the delays of this channel's own links, which differ between
+  channels by design. It moves only the channel's own frame edge (see Frame skew
+  bound).
+* ``IRQ_SOURCE_ENABLE`` and ``IRQ_ENABLE`` only filter what reaches this channel's own
+  cluster. A joiner's cluster is held in reset until the restart, and the restart returns
+  both to their reset values in every channel.
+* ``CMD`` is agreed by the command rule itself.
+
+A read of a covered register returns the value written in this channel, not the agreed
+value.
+
+Voters
+~~~~~~
+
+Channel ``c`` votes in frame ``n`` when its agreed health word of frame ``n`` shows
+``started`` and ``adopted`` with ``cluster_hold`` clear. These are the channels that
+have run since the last restart or the power-up start.
+
+* A channel released at the power-up start or at the end of a restart hold votes from
+  the frame that starts at that edge.
+* A late joiner shows ``cluster_hold`` and has ``started`` clear until the restart
+  releases it, so its own settings are left out until then. It still computes the
+  majority from the same delivered records as its peers.
+* During a restart hold every channel shows ``cluster_hold``, so nobody votes.
+* A channel that is not locked sends nothing and is delivered as the default record,
+  which does not vote.
+
+Bit ``b`` of the agreed settings is one when more voters send one than zero, zero when
+more send zero, and the reset value's bit on a tie. The empty set is a tie, so a frame
+without voters, or a frame in which a channel saw no delivery, gives the reset values.
+Every channel applies the rule to the same delivered records, so every fault-free
+channel, a joiner included, holds the same agreed settings.
+
+We rely on the single-fault hypothesis for the majority. A joiner never votes, so at most
+one voter is faulty. With four voters three are fault-free, and with three voters two
+are, so the fault-free channels outvote the faulty one whenever they sent the same
+settings. Software must therefore write the same settings in every channel, in the same
+frame. There are only two voters when two channels are not running. If one of those two
+is faulty, a bit on which they differ falls back to its reset value, which the faulty
+channel cannot choose.
+
+Timing
+~~~~~~
+
+A settings write completed in frame ``n`` (the last slot included) is committed at the
+edge that ends frame ``n`` and sent in the record of frame ``n + 1``. The vote is taken
+at the delivery slot of frame ``n + 1``, and the agreed value is in force from the start
+of frame ``n + 2`` in every channel, the same two-edge rule as the schedule. The
+accusation counts, scrub reads and slot schedule of frame ``n + 2``, and the decisions
+at the edge that ends it, use the new value. A restart returns every agreed setting to
+its reset value in its slot-0 cycle, together with the shadow and committed values.
 
 Commands
 --------
@@ -629,7 +756,8 @@ locked and receives agreed records, it looks at the other channels' agreed healt
   exclusion mask and the command watchdog and show no pass running, the channel adopts
   that mask and watchdog at the next edge and applies the rules of that edge with them.
   It is then a late joiner and holds its cluster in reset (``cluster_hold``) until a
-  restart executes. A channel does not adopt while a pass runs, because it could not time
+  restart executes. It decides with the agreed settings, which leave its own settings
+  out until that restart. A channel does not adopt while a pass runs, because it could not time
   the pass's end.
 * If no channel shows ``started``, the power-up start applies. The start watchdog
   counts frame edges from the edge after the agreed health words first show at least
@@ -668,13 +796,16 @@ adopted, late joiners included, drives the restart event. The cluster reset is a
 from that slot. The AXI front end discards every beat and B response of requests
 accepted before the edge and returns their credits, drops a partly received write
 burst, and lets RMWs past their exchange read finish. The APB access in progress is
-dropped. The input buffer, the output FIFO and the interrupt state are cleared. The
-configuration returns to its reset values, and every cluster-readable status register,
+dropped. The input buffer, the output FIFO and the interrupt state are cleared. Every
+configuration register except ``LINK_COMP`` returns to its reset value, the agreed
+settings included, and every cluster-readable status register,
 counter, capture and agreed report copy is cleared, the command status included, so
 the restart command itself reports no completion. Every local command word is
 dropped at ``R``, together with every command register write completed in the frame that
 ends at ``R``, its last slot included, so none of them is sent after the restart.
-Exclusions and a running pass are kept. The cluster reset is released at
+Exclusions and a running pass are kept. ``LINK_COMP`` is kept too, so a restart never
+moves a frame edge, and only a core reset returns it to its reset value. The cluster
+reset is released at
 edge ``R + RestartHoldFrames`` (18 frames), after the pipelines have drained and one
 full report rotation has been received, in the same frame in every channel.
 
@@ -683,7 +814,7 @@ Rebuild and scrub
 
 A reintegrate command for channel ``x`` executes at edge ``F`` and starts a pass in
 slot 0 of the next frame. ``x`` stays excluded, so every decoder erases its share.
-Rebuild slots are scheduled at the committed rate while the pass runs, from the frame
+Rebuild slots are scheduled at the agreed rate while the pass runs, from the frame
 after the start. The pass reads words 0 to ``2**WordsLog2 - 1`` in order, one per
 rebuild slot, and every channel writes back the share of every word whose decode has no
 uncorrectable codeword. In ``x`` this rewrites its share from the other three. Processor

@@ -10,11 +10,17 @@
 
 /* VERSION, RO: register map version */
 #define LDR_VERSION_OFFSET 0x004u
-#define LDR_VERSION_RESET 0x00010000u
+#define LDR_VERSION_RESET 0x00010001u
 #define LDR_VERSION_MINOR_SHIFT 0u
 #define LDR_VERSION_MINOR_MASK 0x0000ffffu
 #define LDR_VERSION_MAJOR_SHIFT 16u
 #define LDR_VERSION_MAJOR_MASK 0xffff0000u
+
+/* GROUPS, RO: processing groups */
+#define LDR_GROUPS_OFFSET 0x008u
+#define LDR_GROUPS_RESET 0x00000001u
+#define LDR_GROUPS_COUNT_SHIFT 0u
+#define LDR_GROUPS_COUNT_MASK 0x00000003u
 
 /* LINK_COMP, RW: link-delay compensation */
 #define LDR_LINK_COMP_OFFSET 0x040u

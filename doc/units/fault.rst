@@ -30,7 +30,8 @@ depends on it.
      - ``valid``, ``status``, ``bad_chan``, ``syndrome`` of every decoded word
    * - ``proc_mon``, ``scrub_mon``, ``rebuild_mon``
      - ``ldr_shreq_if.mon``
-     - share read requests, for the address and requester of a decoded word
+     - share read requests, for the address, requester and processing group
+       (``rd_group``) of a decoded word
    * - ``link_stat0/1/2``
      - ``ldr_linkstat_if.dst``
      - ``crc_error`` and ``missing`` pulses per link
@@ -39,7 +40,8 @@ depends on it.
      - the four agreed records and the ``lost`` pulses
    * - ``regcfg``
      - ``ldr_regcfg_if.dst``
-     - watchdogs, accusation threshold and window, scrub setting, command writes
+     - agreed watchdogs, accusation threshold and window and scrub setting, command
+       writes
    * - ``own``
      - ``ldr_local_if.fault``
      - health word, report slice and command word of the own record
@@ -61,7 +63,7 @@ frame without a delivery decides on default records. A digest of the records (wh
 locked, adopted, started, who accuses whom, which command words are equal, whether a late
 join is possible) is registered every cycle, and the whole next state is computed from
 the digest and the present state and registered again every cycle. The edge copies that
-register. Both inputs are steady from a few slots after the delivery (slot 72) to the
+register. Both inputs are steady from a few slots after the delivery (slot 78) to the
 last slot, so the decision logic has hundreds of cycles and the edge itself is one
 register load.
 
@@ -228,7 +230,10 @@ Local counters and report
 
 A decoded word appears ``ReqToTx + ReleaseDelay + DecodeStages`` = 29 active cycles after
 its share request slot. A delay line of that depth, advanced on active cycles, carries
-the valid bit, requester and address of every request made while ``init_busy_i`` is low.
+the valid bit, requester, group and address of every request made while ``init_busy_i``
+is low. The group is taken from ``proc_mon.rd_group`` for a processor read and is zero
+for scrub and rebuild reads, whatever their ``rd_group`` shows. A capture's address slice
+carries it in bits 26..25.
 The checker asserts that ``res.valid`` equals its output.
 
 Counters are 16 bits and saturate. Symbol errors count once per word for each channel
@@ -282,7 +287,7 @@ Verification
 
 The testbench ``dv/fault/tb_fault.sv`` runs four channels on one time base with 0 to 2
 slack cycles per frame, starting just before the 16-bit frame number wraps. The own
-records are sampled at slot 0 and delivered to all four at slot 72, and one channel's
+records are sampled at slot 0 and delivered to all four at slot 78, and one channel's
 record can be replaced by a lying record or lost. Decoded words, link and exchange
 errors are random per channel. A reference model written from the specification predicts
 every ``fstat`` output in every cycle, the events in slot 0, the health word, the command
@@ -300,7 +305,10 @@ command word, while a command of two of the three others counts and must execute
 watchdog edge, and the start of three
 with the start watchdog cleared by a lost record. A rebuild whose channel 0 loses a
 write-back must fail with ``rebuild_wb_lost`` set. Random lost write-backs feed every
-channel's counter, and the model checks the nibble of every health word. Every cycle,
+channel's counter, and the model checks the nibble of every health word. Every read
+request carries a random processing group on all three requesters, and the model keeps
+it only for processor reads, so the captures show whether scrub and rebuild groups are
+dropped. Every cycle,
 every two adopted channels must hold the same mask. The fourth channel then
 locks while two records are lost, must not join on the one started channel it sees, and
 joins in the next frame.

@@ -2,8 +2,8 @@ Register file (ldr_regs)
 ========================
 
 ``ldr_regs`` is the APB4 target of the channel. It holds the configuration that software
-writes, commits it to the datapath at frame edges, passes command words to the command
-phase, and keeps copies of the agreed health words, report slices and lost write-back
+writes, commits it at frame edges, votes the agreed policy settings from the delivered
+records, passes command words to the command phase, and keeps copies of the agreed health words, report slices and lost write-back
 counts. Every value it can
 return is agreed or lockstep-identical, so the four channels answer every read with the
 same data on the same cluster cycle. The register map and the bus timing are given in
@@ -18,6 +18,9 @@ through slack cycles. ``channel_id_i`` is not used, because nothing local may be
    * - port
      - modport
      - use
+   * - ``Groups``
+     - parameter
+     - processing groups of the build, read in ``GROUPS`` (1 to ``MaxGroups``)
    * - ``clk_i``, ``rst_ni``, ``channel_id_i``
      -
      - core clock, synchronous reset, channel strap (unused)
@@ -29,7 +32,7 @@ through slack cycles. ``channel_id_i`` is not used, because nothing local may be
      - APB4 from the cluster
    * - ``agree``
      - ``ldr_agree_if.dst``
-     - ``valid`` and the health and report words of the four records
+     - ``valid`` and the health, report and settings words of the four records
    * - ``fstat``
      - ``ldr_fstat_if.dst``
      - agreed fault state, ``restart`` and the four events
@@ -38,7 +41,8 @@ through slack cycles. ``channel_id_i`` is not used, because nothing local may be
      - ``drop_count``, ``irq_agreed``, ``deliver``
    * - ``regcfg``
      - ``ldr_regcfg_if.regs``
-     - committed configuration, ``cmd_write`` and ``cmd_word``
+     - own committed ``link_comp``, ``irq_enable`` and ``own_settings``, agreed
+       settings, ``cmd_write`` and ``cmd_word``
    * - ``irq_o``
      - output
      - registered ``|(IRQ_STATUS & IRQ_ENABLE)``
@@ -61,17 +65,33 @@ the cluster reset never completes. PREADY is the AND of the respond stage,
 low from the first cycle of a core reset. PSEL and PENABLE are left out of PREADY and
 PSLVERR, so no input port reaches them except ``rst_ni``. An APB master keeps both high
 until PREADY, and they held the stage counter through decode and read, so this changes
-no cycle. The write itself still needs PSEL and PENABLE in the respond cycle. Two wait states keep the address decode and the
-88-word read multiplexer in separate register stages at 480 MHz.
+no cycle. The write itself still needs PSEL and PENABLE in the respond cycle. Two wait
+states keep the address decode and the 89-word read multiplexer in separate register
+stages at 480 MHz.
 
 Configuration and commands
 --------------------------
 
-The configuration is one packed structure held twice, as shadow and committed copy. A
-write updates the shadow. In the active cycle of the last slot the committed copy is
-loaded from the shadow as updated by that same cycle, so a write handshake in the last
-slot is committed at once. A restart (its slot-0 cycle) or a core reset loads the reset
-values into both. Reads return the shadow.
+The configuration is held twice, as shadow and committed copy. A write updates the
+shadow. In the active cycle of the last slot the committed copy is loaded from the
+shadow as updated by that same cycle, so a write handshake in the last slot is committed
+at once. Reads return the shadow. ``LINK_COMP`` is kept in its own pair of registers,
+which only a core reset loads with the reset value, so a restart never moves a frame
+edge. The rest (``settings_t`` and ``IRQ_SOURCE_ENABLE``) is loaded with the reset
+values by a core reset or a restart (its slot-0 cycle).
+
+The committed ``settings_t`` goes out on ``regcfg.own_settings`` and travels in record
+words 8 and 9. At ``agree.valid`` the unit votes the four delivered settings words into
+``next_q``. A channel votes when its delivered health word shows ``started`` and
+``adopted`` with ``cluster_hold`` clear, and each bit takes the larger side, or the reset
+value on a tie or with no voters. In the last slot ``next_q`` moves into ``agreed_q`` and
+returns to the reset values, so a frame without a delivery votes as an empty set. The
+agreed outputs (``scrub_en``, ``scrub_period``, ``accuse_threshold``, ``accuse_window``,
+``cmd_watchdog``, ``start_watchdog``) come from ``agreed_q``. ``regcfg.rebuild_rate``
+comes from ``next_q`` instead, because the schedule reads the next frame's rate ahead of
+the edge and loads it in the last slot itself. A restart loads the reset values into
+both. The vote is a 4-input count per bit, taken from the registered agreed records, and
+is registered once.
 
 Reset values are those of the register table. We chose 6 for ``REBUILD_RATE``, 16 for the
 accusation threshold, a window of 2^4 frames and 4 frames for both watchdogs.
@@ -114,19 +134,26 @@ frame across the frame-number wrap, random agreed records at the delivery slot, 
 fault state at frame edges, random events in slot 0 and random agreed requests. Its APB
 master moves only after active cycles and abandons a transfer when the cluster reset is
 asserted. Its model of the map is written from the interface table. In every cycle it
-predicts PREADY, PSLVERR and the read data, and compares every committed field,
+predicts PREADY, PSLVERR and the read data, and compares every committed field, the
+own settings and the agreed settings,
 ``cmd_write`` (which must be low in every slack cycle), ``cmd_word`` and ``irq_o``. The
 random health words carry random ``wb_lost`` nibbles, and the model assembles the
 ``WB_LOST`` copies and the bit-12 events from the rule of the interface page. The run
-fails unless at least four counts were loaded and two of them raised bit 12.
+fails unless at least four counts were loaded and two of them raised bit 12. The random
+records share a settings value that changes now and then, with a third of the channels
+differing in random bits, three quarters of them voters and a whole delivery held in a
+restart hold one time in eight. The model votes by the rule of the specification, and
+the run fails unless it saw a vote with four voters, one with a tie and one with no
+voter.
 
 The directed tests cover the reset values, read and write of every register, the
 PSLVERR cases (unmapped, unaligned, read-only, partial strobe, unprivileged) followed by
 a read of the whole map, commit of every configuration register written in the last
 slot, in slot 0 and mid-frame, command pulses, W1C meeting a set, the agreed copies over
 a full report rotation, two restarts (one cutting off an access in progress, one landing
-on a command pulse), a cluster reset with PSEL held high, and a core reset in mid-transfer
-followed by an access from the first cycle after it. A random phase then mixes mapped
+on a command pulse, both checking that ``LINK_COMP`` keeps its written value), a cluster
+reset with PSEL held high, and a core reset in mid-transfer followed by an access from
+the first cycle after it. A random phase then mixes mapped
 and unmapped accesses with random strobes and protection.
 
 .. list-table::
@@ -174,7 +201,12 @@ The checker ``rtl/chk/ldr_regs_chk.sv`` holds these properties, proved and simul
      - an ``IRQ_STATUS`` bit falls only after a write handshake without PSLVERR, a
        restart or a cycle with the cluster in reset
    * - ``a_commit``
-     - the committed configuration changes only after the last slot or a restart
+     - the committed configuration and the agreed settings change only after the last
+       slot or a restart
+   * - ``a_vote``
+     - the vote of the frame changes only after a delivery, the last slot or a restart
+   * - ``a_link_kept``
+     - ``LINK_COMP``, shadow and committed, does not change at a restart
    * - ``a_hold``
      - no register moves in a slack cycle
    * - ``a_cmd_pulse``

@@ -35,7 +35,7 @@ are gated with ``tbase.active``, so nothing moves in a slack cycle.
      - ``exclude``, ``cluster_run``, ``restart``
    * - ``regcfg``
      - ``ldr_regcfg_if.dst``
-     - ``irq_enable``
+     - ``irq_enable``, and ``own_settings`` sampled in slot 0
    * - ``agree``
      - ``ldr_agree_if.scx``
      - agreed records and lost-copy pulses
@@ -53,10 +53,10 @@ Record and exchange timing
 --------------------------
 
 In the active cycle of slot 0 the record is assembled from the stream words taken from
-the input buffer, ``irq_req_i`` and the three ``own`` fields, and is held until the next
-slot 0. Words that are not valid carry zero data, keep and last. The payload of the
-next transmit slot is registered one active cycle ahead, so ``cmd.tx_word`` comes from
-flops. Round-1 word 0 is the one exception, taken from the record being assembled.
+the input buffer, ``irq_req_i``, the three ``own`` fields and the committed settings
+(``regcfg.own_settings``, words 8 and 9), and is held until the next slot 0. Words
+that are not valid carry zero data, keep and last. The payload of the next transmit slot
+is registered one active cycle ahead, so ``cmd.tx_word`` comes from flops. Round-1 word 0 is the one exception, taken from the record being assembled.
 
 ``ldr_xsched`` presents transmit slot ``n`` on ``cmd.rx_*`` in the active cycle of local
 slot ``n + ReleaseDelay + 1``, that is ``n + 23``. ``cmd.rx_valid`` holds through slack
@@ -69,21 +69,21 @@ cycles, so the exchange samples it only with ``tbase.active``.
      - action
    * - 0
      - record assembled, stream words taken, received copies cleared
-   * - 1 to 8
+   * - 1 to 10
      - round 1, record word ``n - 1`` on all three links
-   * - 24 to 31
+   * - 24 to 33
      - round-1 words received, stored per link (zero if ``rx_ok`` is low)
-   * - 32 to 47
-     - round 2, slot ``32 + 8i + w`` carries word ``w`` of relayed source ``i``
-   * - 55 to 70
+   * - 34 to 53
+     - round 2, slot ``34 + 10i + w`` carries word ``w`` of relayed source ``i``
+   * - 57 to 76
      - round-2 words received, stored per link and position
-   * - 71
+   * - 77
      - vote and agreed interrupt word registered
-   * - 72
+   * - 78
      - ``agree.valid``, ``sstat.deliver``, stream words pushed
 
 ``agree.lost[l]`` pulses in the active cycle after each command-phase word received on
-link ``l`` with ``rx_ok`` low, 24 per link and frame at most. Copies are cleared in slot
+link ``l`` with ``rx_ok`` low, 30 per link and frame at most. Copies are cleared in slot
 0, so a slot that is never released in the frame votes as lost. Nothing is delivered
 until a slot 0 has been seen after reset.
 
@@ -98,7 +98,9 @@ position 1 when the source's number is above the third remote channel, and in po
 channel's own entry is its own record.
 
 The record words are mapped to ``record_t`` field by field. The health word travels as
-its low 32 bits, and the agreed record carries zero above them.
+its low 32 bits, and the agreed record carries zero above them. The record is 10 words,
+so a round-2 slot offset ``k`` splits into position ``k >= 10`` and word ``k mod 10`` by
+a compare and a subtraction.
 
 Streams
 -------
@@ -123,7 +125,7 @@ Interrupts
 
 ``irq_agreed_o`` is the OR over the sources not excluded of the agreed ``irq`` ANDed with
 ``regcfg.irq_enable`` of that source. It is registered with the vote, so the new value is
-visible from the active cycle of slot 72, together with ``agree.rec``. It holds until the
+visible from the active cycle of slot 78, together with ``agree.rec``. It holds until the
 next delivery. ``sstat.irq_agreed`` mirrors it.
 
 Restart and cluster hold
@@ -160,7 +162,7 @@ The bound checker ``ldr_scx_chk`` holds these concurrent assertions.
    * - ``a_lost_active``
      - ``agree.lost`` pulses only in active cycles
    * - ``a_deliver_slot``, ``a_deliver_due``
-     - ``agree.valid`` exactly in the active cycle of slot 72 of a frame seen from slot 0
+     - ``agree.valid`` exactly in the active cycle of slot 78 of a frame seen from slot 0
    * - ``a_rec_hold``
      - ``agree.rec`` changes only after the vote slot
    * - ``a_irq_run``, ``a_irq_hold``
@@ -210,7 +212,7 @@ every cycle, with source 3 excluded, against a model of the push and drop rule. 
 counts must reach 65,535 and stay there, source 3 must stay at zero, and a restart must
 clear the counts and the FIFO.
 
-Interrupt requests and enables are random. The outputs of the faulty channel are not
+Interrupt requests, enables and the committed settings are random. The outputs of the faulty channel are not
 checked until the restart after its phase. ``m_axis`` of the other channels is also
 compared across channels in every cycle.
 

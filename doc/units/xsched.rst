@@ -58,9 +58,9 @@ and of the effective rebuild rate ``r``. The first matching row wins.
    * - marker
      - 0
    * - command round 1
-     - ``Cmd1First`` to ``Cmd1First + Cmd1Slots - 1`` (1 to 8)
+     - ``Cmd1First`` to ``Cmd1First + Cmd1Slots - 1`` (1 to 10)
    * - command round 2
-     - ``Cmd2First`` to ``Cmd2First + Cmd2Slots - 1`` (32 to 47)
+     - ``Cmd2First`` to ``Cmd2First + Cmd2Slots - 1`` (34 to 53)
    * - scrub
      - ``(n + 8) mod S < 4`` with ``S = FrameCycles / 16``, that is blocks of 4 at
        ``S - 8 + b * S`` for ``b`` = 0 to 15
@@ -69,7 +69,7 @@ and of the effective rebuild rate ``r``. The first matching row wins.
    * - processor
      - every other slot
 
-A frame therefore always holds 1 marker, 24 command and 64 scrub slots. For
+A frame therefore always holds 1 marker, 30 command and 64 scrub slots. For
 ``r <= log2(FrameCycles) - 5`` it holds exactly ``2^r - 1`` rebuild slots. At higher
 rates some candidates fall on command or scrub slots and keep their own kind, and from
 ``r = log2(FrameCycles) - 1`` on every odd processor slot is a rebuild slot (2,003 slots
@@ -82,14 +82,15 @@ elaboration.
 Rebuild rate
 ~~~~~~~~~~~~
 
-``cfg.rebuild_rate`` already changes only at a frame edge. We delay it by one more edge,
-so a value committed for frame ``f`` is in force in frame ``f + 1``, and a register
-write in frame ``n`` takes effect at the start of frame ``n + 2``. The unit keeps the
-rate of the current frame in a register loaded from ``cfg.rebuild_rate`` in the last
-slot of each frame. A lookahead whose target wraps into the next frame reads
-``cfg.rebuild_rate`` itself, which is exactly the next frame's rate. For this to hold,
-the committed rate must not change in slots 2 to ``FrameCycles - 2``, which the checker
-asserts.
+``cfg.rebuild_rate`` is the agreed rate of the next frame. The register file votes it at
+the delivery slot of frame ``n + 1`` from the settings committed at the end of frame
+``n``, so a register write in frame ``n`` takes effect at the start of frame ``n + 2``.
+The unit keeps the rate of the current frame in a register loaded from
+``cfg.rebuild_rate`` in the last slot of each frame. A lookahead whose target wraps into
+the next frame reads ``cfg.rebuild_rate`` itself, which is exactly the next frame's
+rate. For this to hold, the input must not change from slot ``CmdDeliverySlot + 2`` (80)
+to ``FrameCycles - 2``, which the checker asserts. Before the vote it carries the reset
+rate, which the unit never reads there.
 
 With the present constants the lookahead reaches at most slot 5 of the next frame, which
 is always a marker or round-1 slot, so no rebuild slot is ever promised across a frame
@@ -267,7 +268,8 @@ become assumptions of the proof harness.
    * - ``a_hold``
      - registered outputs do not move in slack cycles
    * - ``a_rate_steady``
-     - the committed rebuild rate is stable in slots 2 to ``FrameCycles - 2``
+     - the rebuild rate input is stable in slots ``CmdDeliverySlot + 2`` to
+       ``FrameCycles - 2``
    * - ``a_time_base``
      - while running, consecutive active cycles carry consecutive slots
 
@@ -304,7 +306,7 @@ in turn, each with a core reset in mid-frame while the time base runs on.
    * - ``make formal-xsched``
      - k-induction (smtbmc, yices, depth 30) at 512 cycles on the harness
        ``ldr_xsched_fv``, which builds a frame counter with a free choice of 0, 1 or 2
-       slack cycles and holds the committed rate steady inside a frame. Task ``release``
+       slack cycles and holds the rate steady from slot ``CmdDeliverySlot + 2`` to the edge. Task ``release``
        proves ``a_release``, ``a_rd_en``, ``a_dec``, ``a_dec_valid``, ``a_cmd`` and
        ``a_hold``, task ``lookahead`` proves ``a_lookahead``
      - pass, unbounded

@@ -33,6 +33,7 @@ module tb_fault;
   logic [NumChannels-1:0][NumCodewords-1:0][SyndW-1:0] res_syndrome;
   logic [NumChannels-1:0][NumLinks-1:0] rd_valid;
   logic [NumChannels-1:0][WordAddrW-1:0] rd_addr;
+  logic [NumChannels-1:0][GroupW-1:0] rd_group;  // driven on every requester, kept for the processor only
   logic [NumChannels-1:0][NumLinks-1:0] crc_error;
   logic [NumChannels-1:0][NumLinks-1:0] missing;
   logic [NumChannels-1:0][NumLinks-1:0] lost;
@@ -106,10 +107,13 @@ module tb_fault;
     assign res.erase = '0;
     assign proc_mon.rd_valid = rd_valid[i][ReqProc];
     assign proc_mon.rd_addr = rd_addr[i];
+    assign proc_mon.rd_group = rd_group[i];
     assign scrub_mon.rd_valid = rd_valid[i][ReqScrub];
     assign scrub_mon.rd_addr = rd_addr[i];
+    assign scrub_mon.rd_group = rd_group[i];
     assign rebuild_mon.rd_valid = rd_valid[i][ReqRebuild];
     assign rebuild_mon.rd_addr = rd_addr[i];
+    assign rebuild_mon.rd_group = rd_group[i];
     assign link_stat0.crc_error = crc_error[i][0];
     assign link_stat0.missing = missing[i][0];
     assign link_stat0.aligned = 1'b1;
@@ -239,6 +243,7 @@ module tb_fault;
   typedef struct {
     bit valid;
     int requester;
+    int group;
     int addr;
   } req_t;
 
@@ -586,7 +591,7 @@ module tb_fault;
       lm[i].reached_prev[d] = 0;
     end
     lm[i].accuse_now = '0;
-    for (int k = 0; k < ReqToRes; k++) req_line[i][k] = '{valid: 0, requester: 0, addr: 0};
+    for (int k = 0; k < ReqToRes; k++) req_line[i][k] = '{valid: 0, requester: 0, group: 0, addr: 0};
   endtask
 
   function automatic int link_to(int i, int d);
@@ -622,7 +627,7 @@ module tb_fault;
       if (uncorr >= 0) begin
         logic [31:0] a;
         lm[i].count[13] = sat16(lm[i].count[13] + 1);
-        a = {1'b1, 6'd0, 2'(uncorr), 2'd0, 2'(out.requester), 19'(out.addr)};
+        a = {1'b1, 4'd0, 2'(out.group), 2'(uncorr), 2'd0, 2'(out.requester), 19'(out.addr)};
         if (!lm[i].cap_addr[2][31]) begin
           lm[i].cap_addr[2] = a;
           lm[i].cap_synd[2] = {1'b1, 15'd0, res_syndrome[i][uncorr]};
@@ -632,7 +637,7 @@ module tb_fault;
         if (out.requester == ReqRebuild) lm[i].pass_uncorr = sat16(lm[i].pass_uncorr + 1);
       end else if (corr >= 0) begin
         logic [31:0] a;
-        a = {1'b1, 6'd0, 2'(corr), res_bad_chan[i][corr], 2'(out.requester), 19'(out.addr)};
+        a = {1'b1, 4'd0, 2'(out.group), 2'(corr), res_bad_chan[i][corr], 2'(out.requester), 19'(out.addr)};
         if (!lm[i].cap_addr[0][31]) begin
           lm[i].cap_addr[0] = a;
           lm[i].cap_synd[0] = {1'b1, 15'd0, res_syndrome[i][corr]};
@@ -676,10 +681,15 @@ module tb_fault;
     // request line
     if (active) begin
       req_t in;
-      in = '{valid: 0, requester: 0, addr: 0};
+      in = '{valid: 0, requester: 0, group: 0, addr: 0};
       for (int r = NumLinks - 1; r >= 0; r--) begin
         if (rd_valid[i][r] && !init_busy[i])
-          in = '{valid: 1, requester: r, addr: int'(rd_addr[i][WordsLog2-1:0])};
+          in = '{
+              valid: 1,
+              requester: r,
+              group: (r == ReqProc) ? int'(rd_group[i]) : 0,
+              addr: int'(rd_addr[i][WordsLog2-1:0])
+          };
       end
       for (int k = ReqToRes - 1; k > 0; k--) req_line[i][k] = req_line[i][k-1];
       req_line[i][0] = in;
@@ -906,6 +916,7 @@ module tb_fault;
       r   = $urandom_range(2);
       rd_valid[i]  <= req ? NumLinks'(1 << r) : '0;
       rd_addr[i]   <= WordAddrW'($urandom);
+      rd_group[i]  <= GroupW'($urandom_range(MaxGroups - 1));
       res_valid[i] <= due.valid;
       for (int j = 0; j < NumCodewords; j++) begin
         int roll;
@@ -1021,6 +1032,7 @@ module tb_fault;
     res_syndrome = '0;
     rd_valid = '0;
     rd_addr = '0;
+    rd_group = '0;
     crc_error = '0;
     missing = '0;
     lost = '0;

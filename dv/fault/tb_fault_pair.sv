@@ -47,6 +47,7 @@ module tb_fault_pair;
   logic       [            1:0][NumCodewords-1:0][    SyndW-1:0] res_syndrome;
   logic       [            1:0][    NumLinks-1:0]                rd_valid;
   logic       [            1:0][    NumLinks-1:0][WordAddrW-1:0] rd_addr;
+  logic       [            1:0][      GroupW-1:0]                proc_rd_group;
   logic       [            1:0][    NumLinks-1:0]                crc_error;
   logic       [            1:0][    NumLinks-1:0]                missing;
   logic       [            1:0][    NumLinks-1:0]                lost;
@@ -87,6 +88,7 @@ module tb_fault_pair;
       .res_syndrome_i    (res_syndrome),
       .rd_valid_i        (rd_valid),
       .rd_addr_i         (rd_addr),
+      .proc_rd_group_i   (proc_rd_group),
       .crc_error_i       (crc_error),
       .missing_i         (missing),
       .agree_lost_i      (lost),
@@ -183,6 +185,7 @@ module tb_fault_pair;
     for (int i = 0; i < 2; i++) begin
       rd_valid[i]  <= ($urandom_range(2) == 0) ? NumLinks'(1 << $urandom_range(2)) : '0;
       rd_addr[i]   <= {NumLinks{WordAddrW'($urandom)}};
+      proc_rd_group[i] <= GroupW'($urandom);
       res_valid[i] <= req_line[i][ReqToRes-1];
       for (int j = 0; j < NumCodewords; j++) begin
         res_status[i][j]   <= cw_status_e'($urandom_range(3));
@@ -233,6 +236,7 @@ module tb_fault_pair;
     res_syndrome = '0;
     rd_valid = '0;
     rd_addr = '0;
+    proc_rd_group = '0;
     crc_error = '0;
     missing = '0;
     lost = '0;

@@ -128,6 +128,7 @@ module ldr_regs_fv
       .irq_agreed_i      (irq_agreed_i),
       .deliver_i         (deliver_i),
       .link_comp_o       (),
+      .own_settings_o    (),
       .scrub_en_o        (),
       .scrub_period_o    (),
       .rebuild_rate_o    (),

@@ -43,7 +43,8 @@ module tb_regs
 
   function automatic void build_map();
     add("ID", 'h000, 1, Ro, 0, 32'h4c44_5243, '1);
-    add("VERSION", 'h004, 1, Ro, 0, 32'h0001_0000, '1);
+    add("VERSION", 'h004, 1, Ro, 0, 32'h0001_0001, '1);
+    add("GROUPS", 'h008, 1, Ro, 0, 32'h0000_0001, 32'h0000_0003);
     add("LINK_COMP", 'h040, 1, Rw, 0, 32'h0011_1111, 32'h003f_3f3f);
     add("SCRUB", 'h044, 1, Rw, 0, 32'h0000_0001, 32'h0000_0031);
     add("REBUILD_RATE", 'h048, 1, Rw, 0, 32'h0000_0006, 32'h0000_000f);
@@ -111,6 +112,7 @@ module tb_regs
   logic [IrqW-1:0] irq_agreed;
   logic deliver;
   logic [NumLinks-1:0][LinkCompW-1:0] link_comp;
+  settings_t own_settings;
   logic scrub_en;
   logic [1:0] scrub_period;
   logic [3:0] rebuild_rate;
@@ -162,6 +164,7 @@ module tb_regs
       .irq_agreed_i      (irq_agreed),
       .deliver_i         (deliver),
       .link_comp_o       (link_comp),
+      .own_settings_o    (own_settings),
       .scrub_en_o        (scrub_en),
       .scrub_period_o    (scrub_period),
       .rebuild_rate_o    (rebuild_rate),
@@ -185,6 +188,9 @@ module tb_regs
   int cmd_pulses;
   int irq_high_cycles;
   int drops_seen;
+  int votes_full;  // deliveries with four voters
+  int votes_split;  // deliveries with a bit tied between voters
+  int votes_empty;
 
   task automatic fail(string what);
     $display("FAIL tb_regs: cycle %0d frame %0d slot %0d: %s", cycle, frame, slot, what);
@@ -206,9 +212,16 @@ module tb_regs
   bit deliver_on = 1'b1;
   int irq_rate = 4;
 
+  // Settings of the channels differ from a common value in a few bits, so that majorities,
+  // ties and unanimous votes all occur.
+  settings_t common_settings;
+
   function automatic record_t random_record();
     record_t rec;
     rec = '0;
+    rec.settings = common_settings;
+    if ($urandom_range(0, 2) == 0) rec.settings ^= settings_t'({$urandom, $urandom} & {$urandom, $urandom});
+    rec.settings.spare = '0;
     rec.health = '{
         wb_lost: 4'($urandom),
         rebuild_progress: 8'($urandom),
@@ -225,6 +238,11 @@ module tb_regs
         rebuild_lost: 1'($urandom),
         exclude : 4'($urandom)
     };
+    if ($urandom_range(0, 3) != 0) begin
+      rec.health.started = 1'b1;
+      rec.health.adopted = 1'b1;
+      rec.health.cluster_hold = 1'b0;
+    end
     rec.report = $urandom;
     rec.irq = 8'($urandom);
     return rec;
@@ -296,13 +314,20 @@ module tb_regs
     if (deliver_on && !in_slack && slot == SlotW'(CmdDeliverySlot)) begin
       deliver = 1'b1;
       agree_valid = 1'b1;
+      if ($urandom_range(0, 3) == 0) common_settings = settings_t'({$urandom, $urandom});
       for (int c = 0; c < NumChannels; c++) agree_rec[c] = random_record();
+      // a restart hold, with nobody voting
+      if ($urandom_range(0, 7) == 0) begin
+        for (int c = 0; c < NumChannels; c++) agree_rec[c].health.cluster_hold = 1'b1;
+      end
     end
   end
 
   // MODEL STATE
   logic [31:0] shadow[int];
   logic [31:0] committed[int];
+  settings_t next_settings;  // vote of the delivery, for the next frame
+  settings_t agreed_settings;
   logic [31:0] health_copy[NumChannels];
   logic [31:0] report_copy[NumChannels][ReportSlices];
   logic [31:0] wb_copy[NumChannels];
@@ -325,9 +350,67 @@ module tb_regs
     return offset >= 'h040 && offset <= 'h054;
   endfunction
 
-  function automatic void model_reset();
+  // Register fields of the settings, as the interface page places them.
+  function automatic settings_t settings_of(input logic [31:0] scrub, input logic [31:0] rate,
+                                            input logic [31:0] accuse, input logic [31:0] watchdog);
+    settings_t value;
+    value = '0;
+    value.scrub_en = scrub[0];
+    value.scrub_period = scrub[5:4];
+    value.rebuild_rate = rate[3:0];
+    value.accuse_threshold = accuse[15:0];
+    value.accuse_window = accuse[19:16];
+    value.cmd_watchdog = watchdog[7:0];
+    value.start_watchdog = watchdog[15:8];
+    return value;
+  endfunction
+
+  function automatic settings_t reset_settings();
+    return settings_of(map[find('h044)].reset, map[find('h048)].reset, map[find('h04c)].reset,
+                       map[find('h050)].reset);
+  endfunction
+
+  // Voters show started, adopted and no cluster hold. A bit follows the larger side and
+  // takes the reset value on a tie, which includes an empty set.
+  function automatic settings_t vote_settings(input record_t rec[NumChannels]);
+    settings_t value;
+    settings_t fallback;
+    int voters;
+    bit split;
+    fallback = reset_settings();
+    value = '0;
+    voters = 0;
+    split = 1'b0;
+    foreach (rec[c]) begin
+      if (rec[c].health.started && rec[c].health.adopted && !rec[c].health.cluster_hold) voters++;
+    end
+    for (int b = 0; b < $bits(settings_t); b++) begin
+      int ones;
+      ones = 0;
+      foreach (rec[c]) begin
+        if (rec[c].health.started && rec[c].health.adopted && !rec[c].health.cluster_hold &&
+            rec[c].settings[b])
+          ones++;
+      end
+      if (2 * ones > voters) value[b] = 1'b1;
+      else if (2 * ones < voters) value[b] = 1'b0;
+      else begin
+        value[b] = fallback[b];
+        if (voters != 0) split = 1'b1;
+      end
+    end
+    if (voters == 4) votes_full++;
+    if (voters == 0) votes_empty++;
+    if (split) votes_split++;
+    return value;
+  endfunction
+
+  // A restart leaves LINK_COMP alone, only the core reset returns it to its reset value.
+  function automatic void model_reset(bit core);
+    next_settings = reset_settings();
+    agreed_settings = reset_settings();
     foreach (map[i]) begin
-      if (map[i].access == Rw) begin
+      if (map[i].access == Rw && (core || map[i].offset != 'h040)) begin
         shadow[map[i].offset] = map[i].reset;
         if (is_config(map[i].offset)) committed[map[i].offset] = map[i].reset;
       end
@@ -352,7 +435,7 @@ module tb_regs
     if (i < 0) return '0;
     index = (addr - map[i].offset) / 4;
     case (map[i].name)
-      "ID", "VERSION": return map[i].reset;
+      "ID", "VERSION", "GROUPS": return map[i].reset;
       "CMD": return cmd_value;
       "IRQ_STATUS": return irq_status;
       "IRQ_ENABLE": return irq_en;
@@ -387,20 +470,25 @@ module tb_regs
     return map[i].access == Ro || strb != 4'hf || !prot[0];
   endfunction
 
-  // Committed fields as the interface page places them in each register.
+  // Committed own fields, and the agreed settings in force.
   task automatic check_committed();
     logic [31:0] lc;
+    settings_t own;
     lc = committed['h040];
     for (int l = 0; l < NumLinks; l++) begin
       if (link_comp[l] != lc[8*l+:LinkCompW])
         fail($sformatf("link_comp[%0d] %0d", l, link_comp[l]));
     end
-    if (scrub_en != committed['h044][0] || scrub_period != committed['h044][5:4])
+    own = settings_of(committed['h044], committed['h048], committed['h04c], committed['h050]);
+    if (own_settings != own) fail($sformatf("own settings %016h, expected %016h", own_settings, own));
+    if (scrub_en != agreed_settings.scrub_en || scrub_period != agreed_settings.scrub_period)
       fail("scrub fields");
-    if (rebuild_rate != committed['h048][3:0]) fail("rebuild_rate");
-    if (accuse_threshold != committed['h04c][15:0] || accuse_window != committed['h04c][19:16])
+    if (rebuild_rate != next_settings.rebuild_rate) fail("rebuild_rate");
+    if (accuse_threshold != agreed_settings.accuse_threshold ||
+        accuse_window != agreed_settings.accuse_window)
       fail("accuse fields");
-    if (cmd_watchdog != committed['h050][7:0] || start_watchdog != committed['h050][15:8])
+    if (cmd_watchdog != agreed_settings.cmd_watchdog ||
+        start_watchdog != agreed_settings.start_watchdog)
       fail("watchdog fields");
     if (irq_enable != committed['h054]) fail("irq_enable");
   endtask
@@ -421,7 +509,7 @@ module tb_regs
     logic [31:0] set;
     if (!rst_n) begin
       if (pready) fail("PREADY in reset");
-      model_reset();
+      model_reset(1'b1);
       access_cycles = 0;
       irq_due = 1'b0;
       delivered = 1'b0;
@@ -461,7 +549,7 @@ module tb_regs
         else access_cycles++;
 
         if (restart) begin
-          model_reset();
+          model_reset(1'b0);
           irq_status = '0;
           irq_due = 1'b0;
         end else begin
@@ -483,6 +571,8 @@ module tb_regs
           end
           if (slot == SlotW'(LastSlot)) begin
             foreach (committed[offset]) committed[offset] = shadow[offset];
+            agreed_settings = next_settings;
+            next_settings = reset_settings();
             commits_seen++;
           end
           set = {
@@ -500,6 +590,9 @@ module tb_regs
           end
           irq_status = cluster_run ? ((irq_status & ~clear) | set) : '0;
           if (agree_valid) begin
+            record_t rec[NumChannels];
+            foreach (rec[c]) rec[c] = agree_rec[c];
+            next_settings = vote_settings(rec);
             for (int c = 0; c < NumChannels; c++) begin
               health_copy[c] = 32'(agree_rec[c].health);
               report_copy[c][frame%ReportSlices] = agree_rec[c].report;
@@ -638,9 +731,9 @@ module tb_regs
     end
   endtask
 
-  task automatic check_reset_values(string what);
+  task automatic check_reset_values(string what, bit restart = 1'b0);
     foreach (map[i]) begin
-      if (map[i].live) continue;
+      if (map[i].live || (restart && map[i].offset == 'h040)) continue;
       for (int n = 0; n < map[i].count; n++) begin
         apb_read(map[i].offset + 4 * n, value, result);
         expect_result($sformatf("%s read", what), result, ApbOkay);
@@ -798,7 +891,10 @@ module tb_regs
     end
     run_next = 1'b1;
     wait_frames(2);
-    check_reset_values("after restart");
+    check_reset_values("after restart", 1'b1);
+    apb_read('h040, value, result);
+    if (value == map[find('h040)].reset || value != shadow['h040])
+      fail($sformatf("LINK_COMP %08h after restart", value));
     events_on  = 1'b1;
     deliver_on = 1'b1;
     $display("PASS regs_restart");
@@ -850,7 +946,7 @@ module tb_regs
     expect_result("first access after reset", result, ApbOkay);
     if (value != 32'h6) fail("first read after reset");
     apb_read('h040, value, result);
-    if (value != 32'h0011_1111) fail("LINK_COMP after reset");
+    if (value != map[find('h040)].reset) fail("LINK_COMP after reset");
     $display("PASS regs_core_reset");
   endtask
 
@@ -925,7 +1021,7 @@ module tb_regs
     test_random();
 
     if (reads_checked < 300 || writes_done < 60 || commits_seen < 20 || drops_seen == 0 ||
-        wb_loads < 4 || wb_events < 2)
+        wb_loads < 4 || wb_events < 2 || votes_full == 0 || votes_split == 0 || votes_empty == 0)
       fail($sformatf(
            "too little traffic: %0d reads, %0d writes, %0d commits",
            reads_checked,

@@ -62,6 +62,7 @@ module tb_scx;
   health_t                                                      health      [NumChannels];
   logic       [NumChannels-1:0][   PayloadW-1:0]                report;
   cmd_word_t                                                    command     [NumChannels];
+  settings_t                                                    settings    [NumChannels];
   logic       [NumChannels-1:0]                                 agree_valid;
   record_t    [NumChannels-1:0][NumChannels-1:0]                agree_rec;
   logic       [NumChannels-1:0][   NumLinks-1:0]                agree_lost;
@@ -106,6 +107,7 @@ module tb_scx;
         .cluster_run_i(cluster_run),
         .restart_i    (restart),
         .irq_enable_i (irq_enable),
+        .own_settings_i(settings[c]),
         .agree_valid_o(agree_valid[c]),
         .agree_rec_o  (agree_rec[c]),
         .agree_lost_o (agree_lost[c]),
@@ -280,7 +282,8 @@ module tb_scx;
   // RECORD LAYOUT
   function automatic words_t pack_record(stream_word_t w0, bit v0, stream_word_t w1, bit v1,
                                          logic [IrqW-1:0] irq, logic [31:0] cmd_word,
-                                         logic [31:0] health_word, logic [31:0] report_word);
+                                         logic [31:0] health_word, logic [31:0] report_word,
+                                         logic [63:0] settings_word);
     words_t words;
     if (!v0) w0 = '{data: '0, keep: '0, last: 1'b0};
     if (!v1) w1 = '{data: '0, keep: '0, last: 1'b0};
@@ -292,6 +295,8 @@ module tb_scx;
     words[5] = cmd_word;
     words[6] = health_word;
     words[7] = report_word;
+    words[8] = settings_word[31:0];
+    words[9] = settings_word[63:32];
     return words;
   endfunction
 
@@ -307,6 +312,8 @@ module tb_scx;
     words[5] = rec.command;
     words[6] = rec.health[31:0];
     words[7] = rec.report;
+    words[8] = rec.settings[31:0];
+    words[9] = rec.settings[63:32];
     return words;
   endfunction
 
@@ -522,14 +529,15 @@ module tb_scx;
         mbuf[c].delete();
       end
       rec_model[c] = pack_record(words[0], valid[0], words[1], valid[1], irq_req[c], command[c],
-                                 health[c][31:0], report[c]);
+                                 health[c][31:0], report[c], settings[c]);
     end
     begin
       stream_word_t w0;
       stream_word_t w1;
       w0 = '{data: {$urandom, $urandom}, keep: 8'($urandom), last: 1'($urandom)};
       w1 = '{data: {$urandom, $urandom}, keep: 8'($urandom), last: 1'($urandom)};
-      fab_rec = pack_record(w0, 1'b1, w1, 1'b1, 8'($urandom), $urandom, $urandom, $urandom);
+      fab_rec = pack_record(w0, 1'b1, w1, 1'b1, 8'($urandom), $urandom, $urandom, $urandom,
+                            {$urandom, $urandom});
     end
   endtask
 
@@ -767,6 +775,7 @@ module tb_scx;
       health[c]  <= h;
       report[c]  <= $urandom;
       command[c] <= cmd_word_t'($urandom);
+      settings[c] <= settings_t'({$urandom, $urandom});
       irq_req[c] <= ($urandom_range(3) == 0) ? IrqW'(1 << $urandom_range(IrqW - 1)) : '0;
       if (!offer_live[c] && $urandom_range(99) < 40) begin
         offer_live[c] = 1'b1;

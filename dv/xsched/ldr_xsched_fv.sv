@@ -54,14 +54,14 @@ module ldr_xsched_fv
   end
 
   // ASSUMPTIONS
-  // The committed rate changes only at a frame edge.
+  // The next frame's rate holds from the slot after the delivery to the edge.
   always @(posedge clk_i) begin
     assume (slot_q < SlotW'(NumSlots) && slack_q <= 2'd2 && slack_i <= 2'd2);
     assume (active || slot_q == SlotW'(NumSlots - 1));
     if (first_q) begin
       assume (!rst_ni);
     end
-    if (!first_q && active && slot_q >= SlotW'(2)) begin
+    if (!first_q && active && slot_q >= SlotW'(CmdDeliverySlot + 2)) begin
       assume (rebuild_rate_i == last_rate_q);
     end
   end

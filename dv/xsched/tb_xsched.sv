@@ -137,7 +137,8 @@ module tb_xsched;
   int slack_left;
   bit in_slack;
   int shadow_rate;
-  bit commit_late;  // commit shows from slot 1 instead of slot 0
+  bit commit_late;  // the next frame's rate shows only from commit_slot
+  int commit_slot;
   int pending_rate;
   int cycle;
   int checks;
@@ -426,11 +427,13 @@ module tb_xsched;
       pending_rate = shadow_rate;
       committed_rate[cur_frame] = pending_rate;
       commit_late = 1'(($urandom));
-      if (!commit_late) cfg.rebuild_rate <= 4'(pending_rate);
+      commit_slot = $urandom_range(1, CmdDeliverySlot + 1);
+      // Until the vote the register file drives another value, which must not be read.
+      cfg.rebuild_rate <= commit_late ? 4'($urandom) : 4'(pending_rate);
       cfg.exclude <= ($urandom_range(3) == 0) ? 4'(1 << $urandom_range(3)) : 4'b0;
       if (allow_drop && $urandom_range(9) == 0) tbase.running <= 1'b0;
       else tbase.running <= 1'b1;
-    end else if (active_next && cur_slot == 1 && commit_late) begin
+    end else if (active_next && cur_slot == commit_slot && commit_late) begin
       cfg.rebuild_rate <= 4'(pending_rate);
     end
 

@@ -4,6 +4,7 @@ module ldr_regs_chk
 #(
     parameter int unsigned FrameCycles = FrameCyclesFull,
     parameter int unsigned ConfigW = 1,
+    parameter int unsigned LinkW = 1,
     parameter int unsigned IrqStatusW = IrqW + 4
 ) (
     input logic                  clk_i,
@@ -20,6 +21,10 @@ module ldr_regs_chk
     input logic [  ApbDataW-1:0] prdata_i,
     input logic [   ConfigW-1:0] shadow_i,
     input logic [   ConfigW-1:0] committed_i,
+    input logic [     2*LinkW-1:0] link_i,  // LINK_COMP shadow and committed
+    input logic                  agree_valid_i,
+    input settings_t             next_i,  // vote of this frame's delivery
+    input settings_t             agreed_i,
     input logic [  ApbDataW-1:0] cmd_i,
     input logic                  cmd_write_i,
     input logic [IrqStatusW-1:0] irq_status_i,
@@ -62,6 +67,10 @@ module ldr_regs_chk
   logic                  prev_last_slot_q;
   logic [   ConfigW-1:0] prev_shadow_q;
   logic [   ConfigW-1:0] prev_committed_q;
+  logic [     2*LinkW-1:0] prev_link_q;
+  logic                  prev_deliver_q;
+  settings_t             prev_next_q;
+  settings_t             prev_agreed_q;
   logic [  ApbDataW-1:0] prev_cmd_q;
   logic [  ApbDataW-1:0] prev_prdata_q;
   logic [IrqStatusW-1:0] prev_status_q;
@@ -78,6 +87,10 @@ module ldr_regs_chk
     prev_last_slot_q <= active_i && slot_i == SlotW'(LastSlot);
     prev_shadow_q <= shadow_i;
     prev_committed_q <= committed_i;
+    prev_link_q <= link_i;
+    prev_deliver_q <= active_i & agree_valid_i;
+    prev_next_q <= next_i;
+    prev_agreed_q <= agreed_i;
     prev_cmd_q <= cmd_i;
     prev_prdata_q <= prdata_i;
     prev_status_q <= irq_status_i;
@@ -95,6 +108,9 @@ module ldr_regs_chk
   logic cleared_ok;
   logic commit_ok;
   logic hold_ok;
+  logic vote_ok;
+  logic link_kept_ok;
+  logic vote_changed;
   logic changed;
   logic cleared;
   logic committed_changed;
@@ -103,8 +119,9 @@ module ldr_regs_chk
   assign changed = shadow_i != prev_shadow_q || cmd_i != prev_cmd_q ||
       irq_enable_i != prev_enable_q;
   assign cleared = |(prev_status_q & ~irq_status_i);
-  assign committed_changed = committed_i != prev_committed_q;
-  assign moved = changed || committed_changed || irq_status_i != prev_status_q ||
+  assign committed_changed = committed_i != prev_committed_q || agreed_i != prev_agreed_q;
+  assign vote_changed = next_i != prev_next_q;
+  assign moved = changed || committed_changed || vote_changed || irq_status_i != prev_status_q ||
       prdata_i != prev_prdata_q || (irq_i != prev_irq_q && cluster_run_i == prev_run_q);
 
   assign ready_ok = !pready_i || (cluster_run_i && active_i && access);
@@ -115,6 +132,9 @@ module ldr_regs_chk
   assign cleared_ok = prev_reset_q || !cleared || prev_write_q || prev_restart_q || prev_stopped_q;
   assign commit_ok = prev_reset_q || !committed_changed || prev_last_slot_q || prev_restart_q;
   assign hold_ok = prev_reset_q || prev_active_q || !moved;
+  assign vote_ok = prev_reset_q || !vote_changed || prev_deliver_q || prev_last_slot_q ||
+      prev_restart_q;
+  assign link_kept_ok = prev_reset_q || !prev_restart_q || link_i == prev_link_q;
 
   // ASSERTIONS
 `ifdef FORMAL
@@ -129,6 +149,8 @@ module ldr_regs_chk
       a_cleared : assert (cleared_ok);
       a_commit : assert (commit_ok);
       a_hold : assert (hold_ok);
+      a_vote : assert (vote_ok);
+      a_link_kept : assert (link_kept_ok);
     end
   end
 `else
@@ -171,6 +193,14 @@ module ldr_regs_chk
   a_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) moved |-> hold_ok)
   else $error("register moved in a slack cycle");
+
+  a_vote :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vote_changed |-> vote_ok)
+  else $error("settings vote changed away from a delivery or an edge");
+
+  a_link_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prev_restart_q |-> link_kept_ok)
+  else $error("LINK_COMP changed at a restart");
 `endif
 
 endmodule
@@ -178,6 +208,7 @@ endmodule
 bind ldr_regs ldr_regs_chk #(
     .FrameCycles(FrameCycles),
     .ConfigW    ($bits(shadow_q)),
+    .LinkW      ($bits(link_shadow_q)),
     .IrqStatusW (IrqStatusW)
 ) u_regs_chk (
     .clk_i        (clk_i),
@@ -194,6 +225,10 @@ bind ldr_regs ldr_regs_chk #(
     .prdata_i     (apb.prdata),
     .shadow_i     (shadow_q),
     .committed_i  (committed_q),
+    .link_i       ({link_shadow_q, link_committed_q}),
+    .agree_valid_i(agree.valid),
+    .next_i       (next_q),
+    .agreed_i     (agreed_q),
     .cmd_i        (cmd_q),
     .cmd_write_i  (regcfg.cmd_write),
     .irq_status_i (irq_status_q),

@@ -29,6 +29,7 @@ module ldr_xsched_chk
   localparam int unsigned RunMax = ReleaseDelay + 2;
   localparam int unsigned CountW = SlotW;
   localparam int unsigned NumScrubSlots = ScrubBlocks * ScrubBlockSlots;
+  localparam int unsigned RateSteadySlot = CmdDeliverySlot + 2;  // first slot after the vote is in place
   localparam int unsigned RunW = $clog2(RunMax + 1);
   localparam int unsigned HeldW = 3 * $bits(slot_kind_e) + 3 * SlotW + FrameNumW + 2;
 
@@ -223,7 +224,7 @@ module ldr_xsched_chk
 
   assign hold_ok = !prev_live_q || held == held_q;
 
-  assign rate_steady_due = active_i && prev_active_q && slot_i >= slot_t'(2);
+  assign rate_steady_due = active_i && prev_active_q && slot_i >= slot_t'(RateSteadySlot);
 
   // ASSERTIONS
 `ifdef FORMAL
@@ -276,11 +277,11 @@ module ldr_xsched_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_ok)
   else $error("registered output moved in a slack cycle");
 
-  // The schedule needs the committed rate to change only at a frame edge.
+  // The next frame's rate is voted at the delivery slot and must then hold to the edge.
   a_rate_steady :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rate_steady_due |->
                    rebuild_rate_i == prev_rate_q)
-  else $error("committed rebuild rate changed inside a frame");
+  else $error("rebuild rate changed after the delivery slot");
 
   // Slots follow each other while the schedule is in force.
   a_time_base :
