@@ -59,7 +59,7 @@ module ldr_fault_cap
   typedef struct packed {
     logic                 valid;
     requester_e           requester;
-    logic [GroupW-1:0]    group;  // processor reads only
+    logic [GroupW-1:0]    group;      // processor reads only
     logic [WordsLog2-1:0] addr;
   } req_t;
 
@@ -111,7 +111,12 @@ module ldr_fault_cap
     end else if (scrub_rd_valid_i) begin
       req_in = '{valid: ~init_busy_i, requester: ReqScrub, group: '0, addr: scrub_rd_addr_i};
     end else if (rebuild_rd_valid_i) begin
-      req_in = '{valid: ~init_busy_i, requester: ReqRebuild, group: '0, addr: rebuild_rd_addr_i};
+      req_in = '{
+          valid: ~init_busy_i,
+          requester: ReqRebuild,
+          group: '0,
+          addr: rebuild_rd_addr_i
+      };
     end
   end
 

@@ -283,6 +283,7 @@ package ldr_tb_fault_pkg;
   // REGISTER MAP
   localparam logic [ApbAddrW-1:0] RegId = 12'h000;
   localparam logic [ApbAddrW-1:0] RegVersion = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegGroups = 12'h008;
   localparam logic [ApbAddrW-1:0] RegLinkComp = 12'h040;
   localparam logic [ApbAddrW-1:0] RegScrub = 12'h044;
   localparam logic [ApbAddrW-1:0] RegRebuildRate = 12'h048;
@@ -329,7 +330,8 @@ package ldr_tb_fault_pkg;
   function automatic void reg_map(output reg_desc_t map[$]);
     map = {};
     map.push_back('{"ID", RegId, 1, AccessRo, 32'h4c44_5243, 32'hffff_ffff});
-    map.push_back('{"VERSION", RegVersion, 1, AccessRo, 32'h0001_0000, 32'hffff_ffff});
+    map.push_back('{"VERSION", RegVersion, 1, AccessRo, 32'h0001_0001, 32'hffff_ffff});
+    map.push_back('{"GROUPS", RegGroups, 1, AccessRo, 32'h0000_0001, 32'h0000_0003});
     map.push_back('{"LINK_COMP", RegLinkComp, 1, AccessRw, 32'h0011_1111, 32'h003f_3f3f});
     map.push_back('{"SCRUB", RegScrub, 1, AccessRw, 32'h0000_0001, 32'h0000_0031});
     map.push_back('{"REBUILD_RATE", RegRebuildRate, 1, AccessRw, 32'h0000_0006, 32'h0000_000f});
@@ -381,6 +383,14 @@ package ldr_tb_fault_pkg;
       end
     endfunction
 
+    // A restart leaves LINK_COMP alone.
+    function automatic void restart();
+      logic [31:0] link_comp;
+      link_comp = shadow[RegLinkComp];
+      reset();
+      shadow[RegLinkComp] = link_comp;
+    endfunction
+
     // Expected PSLVERR of a write, and the shadow update when there is none.
     function automatic bit write(input logic [ApbAddrW-1:0] addr, input logic [31:0] data);
       reg_desc_t desc;
@@ -405,7 +415,7 @@ package ldr_tb_fault_pkg;
         value = shadow[addr];
         return 1'b1;
       end
-      if (desc.access == AccessRo && (desc.name == "ID" || desc.name == "VERSION")) begin
+      if (desc.access == AccessRo && (desc.name == "ID" || desc.name == "VERSION" || desc.name == "GROUPS")) begin
         value = desc.reset;
         return 1'b1;
       end

@@ -77,7 +77,7 @@ task automatic fault_reg_write_ext(input logic [ApbAddrW-1:0] addr, input logic 
   expected = fault_regs.write_ext(addr, data, strb, prot);
   value = data;
   fault_service(FaultOpWrite, addr, value, strb, prot, slverr);
-  if (!expected && addr == RegScrub) fault_note_scrub(fault_now() + 1, data);
+  if (!expected && addr == RegScrub) fault_note_scrub(fault_now() + 2, data);
   if (slverr != expected) begin
     fail($sformatf("APB write %08h to %03h with PSTRB %h PPROT %03b answered PSLVERR %0b, expected %0b", data, addr,
                    strb, prot, slverr, expected));
@@ -824,7 +824,7 @@ endtask
 // Register state that a restart returns to reset, checked in every lockstep channel.
 task automatic fault_expect_after_restart(input string what, input bit reports);
   reg_desc_t map[$];
-  fault_regs.reset();
+  fault_regs.restart();
   reg_map(map);
   foreach (map[i]) begin
     logic [31:0] expected;

@@ -782,7 +782,7 @@ module ldr_tb_top
   endfunction
 
   // COMMAND-PHASE FAULTS
-  // round 1, word 0 to 7, or round 2, word 0 to 15 (relay slot minus Cmd2First); word -1
+  // round 1, word 0 to 9, or round 2, word 0 to 19 (relay slot minus Cmd2First); word -1
   // covers the whole round. The fault applies from the sender's next marker on.
   task automatic cmd_fault(input int from_chan, input int to_chan, input int round, input int word,
                            input logic [31:0] value_xor, input bit crc_error);

@@ -7,29 +7,29 @@ module ldr_regs_chk
     parameter int unsigned LinkW = 1,
     parameter int unsigned IrqStatusW = IrqW + 4
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  active_i,
-    input logic [     SlotW-1:0] slot_i,
-    input logic                  cluster_run_i,
-    input logic                  restart_i,
-    input logic                  psel_i,
-    input logic                  penable_i,
-    input logic                  pwrite_i,
-    input logic                  pready_i,
-    input logic                  pslverr_i,
-    input logic [  ApbDataW-1:0] prdata_i,
-    input logic [   ConfigW-1:0] shadow_i,
-    input logic [   ConfigW-1:0] committed_i,
-    input logic [     2*LinkW-1:0] link_i,  // LINK_COMP shadow and committed
-    input logic                  agree_valid_i,
-    input settings_t             next_i,  // vote of this frame's delivery
-    input settings_t             agreed_i,
-    input logic [  ApbDataW-1:0] cmd_i,
-    input logic                  cmd_write_i,
-    input logic [IrqStatusW-1:0] irq_status_i,
-    input logic [IrqStatusW-1:0] irq_enable_i,
-    input logic                  irq_i
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       active_i,
+    input logic      [     SlotW-1:0] slot_i,
+    input logic                       cluster_run_i,
+    input logic                       restart_i,
+    input logic                       psel_i,
+    input logic                       penable_i,
+    input logic                       pwrite_i,
+    input logic                       pready_i,
+    input logic                       pslverr_i,
+    input logic      [  ApbDataW-1:0] prdata_i,
+    input logic      [   ConfigW-1:0] shadow_i,
+    input logic      [   ConfigW-1:0] committed_i,
+    input logic      [   2*LinkW-1:0] link_i,         // LINK_COMP shadow and committed
+    input logic                       agree_valid_i,
+    input settings_t                  next_i,         // vote of this frame's delivery
+    input settings_t                  agreed_i,
+    input logic      [  ApbDataW-1:0] cmd_i,
+    input logic                       cmd_write_i,
+    input logic      [IrqStatusW-1:0] irq_status_i,
+    input logic      [IrqStatusW-1:0] irq_enable_i,
+    input logic                       irq_i
 );
 
   localparam int unsigned WaitStates = 2;
@@ -58,24 +58,24 @@ module ldr_regs_chk
   end
 
   // PREVIOUS CYCLE
-  logic                  prev_reset_q;
-  logic                  prev_active_q;
-  logic                  prev_write_q;  // handshake of a write without PSLVERR
-  logic                  prev_restart_q;
-  logic                  prev_stopped_q;  // active cycle with the cluster in reset
-  logic                  prev_run_q;
-  logic                  prev_last_slot_q;
-  logic [   ConfigW-1:0] prev_shadow_q;
-  logic [   ConfigW-1:0] prev_committed_q;
-  logic [     2*LinkW-1:0] prev_link_q;
-  logic                  prev_deliver_q;
-  settings_t             prev_next_q;
-  settings_t             prev_agreed_q;
-  logic [  ApbDataW-1:0] prev_cmd_q;
-  logic [  ApbDataW-1:0] prev_prdata_q;
-  logic [IrqStatusW-1:0] prev_status_q;
-  logic [IrqStatusW-1:0] prev_enable_q;
-  logic                  prev_irq_q;
+  logic                       prev_reset_q;
+  logic                       prev_active_q;
+  logic                       prev_write_q;  // handshake of a write without PSLVERR
+  logic                       prev_restart_q;
+  logic                       prev_stopped_q;  // active cycle with the cluster in reset
+  logic                       prev_run_q;
+  logic                       prev_last_slot_q;
+  logic      [   ConfigW-1:0] prev_shadow_q;
+  logic      [   ConfigW-1:0] prev_committed_q;
+  logic      [   2*LinkW-1:0] prev_link_q;
+  logic                       prev_deliver_q;
+  settings_t                  prev_next_q;
+  settings_t                  prev_agreed_q;
+  logic      [  ApbDataW-1:0] prev_cmd_q;
+  logic      [  ApbDataW-1:0] prev_prdata_q;
+  logic      [IrqStatusW-1:0] prev_status_q;
+  logic      [IrqStatusW-1:0] prev_enable_q;
+  logic                       prev_irq_q;
 
   always_ff @(posedge clk_i) begin
     prev_reset_q <= !rst_ni;
