@@ -8,7 +8,7 @@ interface ldr_regcfg_if;
   // agreed settings, in force from the second edge after the write
   logic                                  scrub_en;
   logic [1:0]                            scrub_period;  // scrub in frames where frame mod 2**p is 0
-  logic [3:0]                            rebuild_rate;  // next frame's rate, steady from VoteSlot + 2
+  logic [3:0]                            rebuild_rate;  // next frame's rate, set at the delivery
   logic [ErrCountW-1:0]                  accuse_threshold;  // errors per window that accuse
   logic [3:0]                            accuse_window;  // window of 2**w frames
   logic [7:0]                            cmd_watchdog;  // frames

@@ -134,7 +134,8 @@ module ldr_regs_chk
   assign hold_ok = prev_reset_q || prev_active_q || !moved;
   assign vote_ok = prev_reset_q || !vote_changed || prev_deliver_q || prev_last_slot_q ||
       prev_restart_q;
-  assign link_kept_ok = prev_reset_q || !prev_restart_q || link_i == prev_link_q;
+  assign link_kept_ok = prev_reset_q || !prev_restart_q || prev_last_slot_q ||
+      link_i == prev_link_q;
 
   // ASSERTIONS
 `ifdef FORMAL

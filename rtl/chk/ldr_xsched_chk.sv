@@ -29,7 +29,7 @@ module ldr_xsched_chk
   localparam int unsigned RunMax = ReleaseDelay + 2;
   localparam int unsigned CountW = SlotW;
   localparam int unsigned NumScrubSlots = ScrubBlocks * ScrubBlockSlots;
-  localparam int unsigned RateSteadySlot = CmdDeliverySlot + 2;  // first slot after the vote is in place
+  localparam int unsigned RateSteadySlot = CmdDeliverySlot + 2;  // rate voted and settled
   localparam int unsigned RunW = $clog2(RunMax + 1);
   localparam int unsigned HeldW = 3 * $bits(slot_kind_e) + 3 * SlotW + FrameNumW + 2;
 
