@@ -589,8 +589,8 @@ Agreed policy settings
 Every setting that changes a decision, an accusation, a command count or what is read or
 written in a shared slot is agreed data. Each channel sends its committed settings in
 record words 8 and 9 of every frame, and every channel decides with the bitwise majority
-of the delivered settings. A joiner therefore uses its peers' settings from its first
-delivery on, and a change the peers make after the join reaches the joiner at the same
+of the delivered settings. A joiner therefore uses its peers' settings from the edge
+after its first delivery, and a change the peers make after the join reaches the joiner at the same
 edge. The covered fields and their place in ``ldr_pkg::settings_t`` are listed below.
 Record bit ``256 + b`` carries settings bit ``b``, and bits 63..43 are zero.
 

@@ -1157,7 +1157,7 @@ task automatic test_regs_commit();
   fault_reg_expect(RegIrqAgreed, 32'hff, 32'h01, "agreed requests in the register");
   hit("source enable commit");
 
-  // the scrub enable written in frame n acts from frame n + 1
+  // the scrub enable written in frame n acts from frame n + 2
   fault_scrub_region(8, frame, base);
   fill_region(base - 64, 320);
   // One channel per block, so that no channel is named often enough to be accused.
@@ -1182,7 +1182,7 @@ task automatic test_regs_commit();
       word = base + 64 * i + 4 * b;
       share_peek(b, word, share);
       repaired = share == enc_share(b, fault_newest(word));
-      if ((frame + i >= written + 1) != repaired) begin
+      if ((frame + i >= written + 2) != repaired) begin
         fail($sformatf("scrub enabled in frame %0d: word %0h of frame %0d %s", written, word, frame + i,
                        repaired ? "repaired" : "not repaired"));
       end
@@ -1229,7 +1229,7 @@ endtask
 task automatic test_regs_slverr();
   logic [ApbAddrW-1:0] bad_addresses[$];
   fault_read_all("before refused accesses");
-  bad_addresses = '{12'h008, 12'h03c, 12'h058, 12'h07c, 12'h088, 12'h0cc, 12'h10c, 12'h130, 12'h150, 12'h500,
+  bad_addresses = '{12'h00c, 12'h03c, 12'h058, 12'h07c, 12'h088, 12'h0cc, 12'h10c, 12'h130, 12'h150, 12'h500,
                     12'hffc, 12'h041, 12'h042, 12'h081, 12'h0c1, 12'h403};
   foreach (bad_addresses[i]) begin
     logic [31:0] data;
@@ -1241,6 +1241,7 @@ task automatic test_regs_slverr();
   end
   fault_reg_write(RegId, 32'h0);
   fault_reg_write(RegVersion, 32'hffff_ffff);
+  fault_reg_write(RegGroups, 32'h3);
   fault_reg_write(RegCmdStatus, 32'hffff_ffff);
   fault_reg_write(RegIrqAgreed, 32'hff);
   fault_reg_write(RegFaultStatus, 32'h0f);
