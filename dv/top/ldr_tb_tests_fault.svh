@@ -1190,8 +1190,11 @@ task automatic test_regs_commit();
   end
   hit("scrub enable commit");
 
-  // the group before the enable keeps its errors, which would fail the rebuild below
-  for (int b = 0; b < 4; b++) fault_corrupt(b, base - 64 + 4 * b, 32'h0000_0001);
+  // the groups before the enable keep their errors, which would fail the rebuild below
+  for (int i = -1; i < 4; i++) begin
+    if (frame + i >= written + 2) continue;
+    for (int b = 0; b < 4; b++) fault_corrupt(b, base + 64 * i + 4 * b, 32'h0000_0001);
+  end
 
   // the rebuild rate, a schedule setting, acts from frame n + 2
   begin
