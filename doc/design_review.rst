@@ -3,8 +3,11 @@ Design review
 
 The plan was reviewed against the requirements before design work started, and it was
 reviewed a second time after the first fixes. Every case below was worked through the
-plan step by step and held. The plan was then fixed as shown. Cases 17 to 29 were
-found later, in the landed RTL and at integration, and were fixed the same way.
+plan step by step and held. The plan was then fixed as shown. Cases 17 to 27 and 29
+were found later, in the landed RTL and at integration, and were fixed the same way.
+Cases 28 and 30 to 32 come from a review of the plans for processing groups, the frame
+clock at every link phase and a late joiner's configuration, made before that work
+started.
 
 .. list-table::
    :header-rows: 1
@@ -212,7 +215,6 @@ found later, in the landed RTL and at integration, and were fixed the same way.
        shows itself joining in every frame block majority commands, and was replaced.
      - test-fault joins with a counting command and with a faulty channel showing a
        join in every frame and in every other frame; test-top ``top_cmd_join_watchdog``
-       (a known failure, see the README)
    * - 24
      - A scrub or rebuild write-back that finds its queue full is lost with no sign, so
        the scrub bound can be missed unseen.
@@ -276,24 +278,25 @@ found later, in the landed RTL and at integration, and were fixed the same way.
        other, may withdraw a refused write, which is never written. The share array
        takes the restart event for its checker, which allows exactly this.
      - test-share restart case
-
-Later review
-------------
-
-The plans for processing groups, the frame clock at every link phase and a late
-joiner's configuration were reviewed once more before that work started. Its findings
-keep the numbers of that review.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 34 8 30 24
-
-   * - #
-     - failing case
-     - severity
-     - fix, or reason for none
-     - covered by
-   * - 11
+   * - 30
+     - A joiner is adopted before the restart, so its configuration registers hold
+       their reset values while its peers' software has written other settings. With a
+       command watchdog of 3 in the peers and 4 in the joiner, the peers execute a
+       majority command one edge before the joiner, its mask differs, and it is accused
+       and excluded. A copy of the settings at adoption is not enough. If the peers
+       change a setting after the join and a faulty channel forces a majority restart,
+       the joiner restarts four frames before its peers and never rejoins lockstep.
+     - major
+     - Every policy setting is agreed data. Each channel sends its committed settings
+       in record words 8 and 9, and every channel uses the bitwise majority of the
+       channels whose agreed health word shows them started, adopted and out of the
+       cluster hold, with the reset value on a tie. A joiner's own settings are left out
+       until the restart, and a change takes effect at the second edge after the write
+       in every channel. The record grows to 10 words and the command phase to 30
+       slots, and ``LINK_COMP``, which is the channel's own, survives a restart.
+     - test-regs (voters, ties, empty set and timing against a model); test-top
+       ``top_cmd_join_watchdog``, ``top_throughput_full``
+   * - 31
      - Group A writes word w in full and then v in part, and group B writes v in full
        and then w in part. The write queue is full, so both full writes are refused and
        held, while both RMW reads start. When the queue drains, each full write waits for
@@ -307,7 +310,7 @@ keep the numbers of that review.
      - formal-arb ``a_push_hazard``, ``a_rmw_hazard`` and ``a_flight_unique``; test-arb
        ``arb_hazard`` and ``arb_full_queue``, which fail on a push or turn that waits
        4,000 cycles; the top-level groups tests
-   * - 12
+   * - 32
      - A's RMW on w looks up the write queue three slots before its exchange slot. B's
        full write to w enters the queue between the two, is not forwarded to A and is
        not held, because A is not yet in flight. A's merge of the old word lands on top

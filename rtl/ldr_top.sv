@@ -382,7 +382,8 @@ module ldr_top
 
   // REGISTERS
   ldr_regs #(
-      .FrameCycles(FrameCycles)
+      .FrameCycles(FrameCycles),
+      .Groups     (Groups)
   ) u_regs (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -421,10 +422,6 @@ module ldr_top
   assign apb_prdata_o = apb.prdata;
   assign apb_pready_o = apb.pready;
   assign apb_pslverr_o = apb.pslverr;
-
-  // The fault capture does not record the group of a read.
-  logic unused_group;
-  assign unused_group = ^proc_req.rd_group;
 
   // AXI attributes that are accepted and ignored.
   logic unused_inputs;

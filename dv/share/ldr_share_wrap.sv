@@ -48,6 +48,7 @@ module ldr_share_wrap
   // REQUESTERS
   assign proc_req.rd_valid = rd_valid_i[0];
   assign proc_req.rd_addr = rd_addr_i[0];
+  assign proc_req.rd_group = '0;
   assign proc_req.wr_valid = wr_valid_i[0];
   assign proc_req.wr_addr = wr_addr_i[0];
   assign proc_req.wr_share = wr_share_i[0];
@@ -55,6 +56,7 @@ module ldr_share_wrap
   assign proc_req.wr_stamp = wr_stamp_i[0];
   assign scrub_req.rd_valid = rd_valid_i[1];
   assign scrub_req.rd_addr = rd_addr_i[1];
+  assign scrub_req.rd_group = '0;
   assign scrub_req.wr_valid = wr_valid_i[1];
   assign scrub_req.wr_addr = wr_addr_i[1];
   assign scrub_req.wr_share = wr_share_i[1];
@@ -62,6 +64,7 @@ module ldr_share_wrap
   assign scrub_req.wr_stamp = wr_stamp_i[1];
   assign rebuild_req.rd_valid = rd_valid_i[2];
   assign rebuild_req.rd_addr = rd_addr_i[2];
+  assign rebuild_req.rd_group = '0;
   assign rebuild_req.wr_valid = wr_valid_i[2];
   assign rebuild_req.wr_addr = wr_addr_i[2];
   assign rebuild_req.wr_share = wr_share_i[2];
@@ -91,5 +94,9 @@ module ldr_share_wrap
       .rd         (share_rd),
       .init_busy_o(init_busy_o)
   );
+
+  // Groups matter only to the fault captures.
+  logic unused_groups;
+  assign unused_groups = ^{proc_req.rd_group, scrub_req.rd_group, rebuild_req.rd_group};
 
 endmodule
