@@ -341,6 +341,66 @@ health words.
        planned one, no record after it carries a command, ``CMD`` and ``CMD_STATUS``
        read zero after the release, nothing is excluded and ``CMD_DONE`` stays clear
 
+Agreed settings, link compensation, restarts and link slips
+------------------------------------------------------------
+
+These tests start like the fault and register tests, except the skew tests, which power
+up on their own. As in the command tests, the records that each channel launches are the
+reference for its decisions, and the marker times of the frame monitor give the edges.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks beyond the common ones
+   * - ``top_review_join_policy``
+     - every policy setting at a value other than its reset value (accusation threshold
+       0), then a late join. Six frames after the adoption the three peers lower the
+       threshold to 3 and change the other settings, while round-1 words of a faulty
+       channel fail their CRC towards the joiner and one peer for three frames. A restart
+       is written by the two fault-free peers and another command word by the faulty
+       channel. After the release all four change the command watchdog to 2 and write a
+       clear command, except the faulty channel, which writes another word
+     - no accusation before the second frame after the threshold write, then the joiner
+       and the peer accuse the faulty channel in exactly that frame and every fault-free
+       channel, the joiner included, excludes it at the following edge. The restart and
+       the clear execute at the edge that the command rule gives from the agreed records
+       (watchdog 3, then 2), the cluster reset of every channel rises and falls on the
+       same edges, and the fault-free channels drop the clear from their records at the
+       same edge
+   * - ``top_review_restart_linkcomp``
+     - one channel's ``LINK_COMP`` three half cycles above its reset value (one cycle
+       while the register counts whole cycles), then a restart
+     - edge spread of all four channels at most 3 cycles before, through and after the
+       restart. Each channel's mean edge offset from a reference channel over 16 frames
+       moves by at most 0.5 cycle across the restart, and ``LINK_COMP`` reads back
+       unchanged after it
+   * - ``top_review_restart_storm``
+     - the bank storm of ``top_wb_lost_scrub`` for six frames, with a restart two to three
+       frames in, then single reads of the 64 stormed words and a burst of the read word,
+       twice
+     - every read against the model (the old value or a later write), identical in all
+       four channels, the cluster reset on the same edges everywhere, no assertion and
+       nothing excluded
+   * - ``top_review_phy_repeat``, ``top_review_phy_drop``
+     - 700 reads of 1 to 8 beats, and in mid-frame one PHY repeats one flit (its delay
+       grows by one cycle) or drops one (a delay of one cycle set earlier is taken back)
+     - every read at latency 31 in every channel, nothing excluded. After a full report
+       rotation the receiving channel reports at least one and at most a frame of CRC
+       errors and missing flits on that link, and no channel reports a symbol error or
+       any other link error
+   * - ``top_review_skew_silent``, ``top_review_skew_two_faced``
+     - channel 3 silent or two-faced (its three links delayed by 3, 0 and 6 cycles),
+       every pair of recovered-clock phases 0, 0.5 and 0.95 of a cycle on the two
+       directions between channels 0 and 1, and for each pair each of the eight sign
+       combinations of ±100 ppm on channels 0 to 2
+     - edge spread of channels 0 to 2 at most 3 cycles over six frames of every
+       combination, after two frames to settle
+   * - ``top_review_skew_silent_4096``
+     - the silent case at ``FrameCycles`` = 4096 with phases 0 and 0.95 only
+     - as above over four frames of every sign combination
+
 Running
 -------
 

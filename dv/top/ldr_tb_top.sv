@@ -838,5 +838,6 @@ module ldr_tb_top
   `include "ldr_tb_tests_scx.svh"
   `include "ldr_tb_tests_fault.svh"
   `include "ldr_tb_tests_release.svh"
+  `include "ldr_tb_tests_review.svh"
 
 endmodule

@@ -1,0 +1,629 @@
+// Top-level tests of the agreed policy settings, link compensation, restart and link slips.
+
+// FRAME LOOKUPS
+// Time of the marker a channel launched for a frame number, or -1.
+function automatic realtime review_marker_time(input int chan, input longint frame);
+  for (int i = mark_log[chan].size() - 1; i >= 0; i--) begin
+    if (mark_log[chan][i].kind == CtrlMarker && mark_log[chan][i].frame == FrameNumW'(frame)) return mark_log[chan][i].t;
+  end
+  return -1.0;
+endfunction
+
+// Frame number of the channel's marker nearest to a time, or -1.
+function automatic longint review_frame_at(input int chan, input realtime t);
+  longint frame;
+  realtime best;
+  frame = -1;
+  best = 0.0;
+  foreach (mark_log[chan][i]) begin
+    realtime gap;
+    if (mark_log[chan][i].kind != CtrlMarker) continue;
+    gap = mark_log[chan][i].t > t ? mark_log[chan][i].t - t : t - mark_log[chan][i].t;
+    if (frame < 0 || gap < best) begin
+      frame = longint'(mark_log[chan][i].frame);
+      best = gap;
+    end
+  end
+  return frame;
+endfunction
+
+// Largest edge spread of a set over the reference channel's frames launched between two
+// times, and the number of frames measured.
+function automatic real review_spread(input bit [NumChannels-1:0] set, input realtime first, input realtime last,
+                                      output int frames);
+  int reference;
+  real worst;
+  worst = 0.0;
+  frames = 0;
+  reference = 0;
+  while (!set[reference]) reference++;
+  foreach (mark_log[reference][i]) begin
+    real spread;
+    if (mark_log[reference][i].kind != CtrlMarker || mark_log[reference][i].t < first ||
+        mark_log[reference][i].t > last) continue;
+    spread = edge_spread(set, mark_log[reference][i].frame, mark_log[reference][i].t - FrameTime / 2);
+    if (spread < 0.0) begin
+      fail($sformatf("frame %0d has no marker in every channel of %b", mark_log[reference][i].frame, set));
+      continue;
+    end
+    frames++;
+    if (spread > worst) worst = spread;
+  end
+  return worst;
+endfunction
+
+// CLUSTER RESET TRANSITIONS
+// Frame of the first rise and the following fall of every channel's cluster reset, found
+// by polling each cycle until every channel of the set has fallen again.
+task automatic review_watch_restart(input bit [NumChannels-1:0] set, input int frames,
+                                    output longint rise[NumChannels], output longint fall[NumChannels]);
+  bit done;
+  int guard;
+  logic previous[NumChannels];
+  for (int c = 0; c < NumChannels; c++) begin
+    rise[c] = -1;
+    fall[c] = -1;
+    previous[c] = cluster_rst[c];
+  end
+  guard = 0;
+  do begin
+    cycles(1);
+    done = 1'b1;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (previous[c] !== 1'b1 && cluster_rst[c] === 1'b1 && rise[c] < 0) rise[c] = review_frame_at(c, $realtime);
+      if (previous[c] === 1'b1 && cluster_rst[c] === 1'b0 && fall[c] < 0) fall[c] = review_frame_at(c, $realtime);
+      previous[c] = cluster_rst[c];
+      if (set[c] && fall[c] < 0) done = 1'b0;
+    end
+    if (++guard > frames * FrameCycles) begin
+      fail($sformatf("cluster reset of %b not released within %0d frames", set, frames));
+      return;
+    end
+  end while (!done);
+endtask
+
+// COMMAND MODEL
+// Edge (the frame it ends) at which a command word executes by the command rule, from the
+// records that the reference channel agreed, or -1.
+function automatic longint review_command_edge(input int reference, input longint first, input longint last,
+                                               input cmd_word_t word, input int watchdog);
+  int count;
+  count = 0;
+  for (longint f = first; f <= last; f++) begin
+    record_t own;
+    bit [NumChannels-1:0] electorate;
+    bit [NumChannels-1:0] sent;
+    int outcome;
+    if (!own_record(reference, f, own)) return -1;
+    for (int s = 0; s < NumChannels; s++) begin
+      record_t rec;
+      logic [RecordW-1:0] bits;
+      rec = agreed_record(reference, s, f);
+      bits = rec;
+      electorate[s] = rec.health.adopted && !own.health.exclude[s];
+      sent[s] = bits[PayloadW*5+:16] == word[15:0];
+    end
+    count = 2 * $countones(electorate & sent) > $countones(electorate) ? count + 1 : 0;
+    outcome = command_executes(electorate, sent, count, watchdog > 1 ? watchdog : 1);
+    if (outcome != 0) return f;
+  end
+  return -1;
+endfunction
+
+// A set of channels writes one register with its PREADY in a given cluster cycle.
+task automatic review_timed_write(input bit [NumChannels-1:0] set, input longint ready_cc,
+                                  input logic [ApbAddrW-1:0] addr, input logic [31:0] data, input string what);
+  int tag;
+  tag = timed_apb_push(set, ready_cc - 3, 1'b1, addr, data);
+  timed_apb_wait(set, tag, ready_cc, what);
+endtask
+
+// POLICY SETTINGS AT A LATE JOIN
+// A late joiner must decide with the settings agreed by the channels that ran before it,
+// not with its own reset values. The joiner's reset would accuse it by count, so the
+// threshold is 0 while it joins, and the peers then lower it to 3. Two round-1 words from
+// the faulty channel fail their CRC towards the joiner and one peer in the frames around
+// that write, which makes both accuse the faulty channel exactly when the new threshold
+// takes effect, at the start of the second frame after the write.
+task automatic test_review_join_policy();
+  int joiner;
+  int faulty;
+  int accuser;
+  int bystander;
+  bit [NumChannels-1:0] others;
+  bit [NumChannels-1:0] voters;
+  longint reset_frame;
+  longint adopted;
+  longint write_frame;
+  longint command_frame;
+  longint expected_edge;
+  longint rise[NumChannels];
+  longint fall[NumChannels];
+  cmd_word_t word;
+  cmd_word_t dissent;
+  fault_allow_frames(700);
+
+  joiner = int'(rng_range(0, 3));
+  faulty = (joiner + int'(rng_range(1, 3))) % NumChannels;
+  accuser = -1;
+  bystander = -1;
+  for (int c = 0; c < NumChannels; c++) begin
+    if (c == joiner || c == faulty) continue;
+    if (accuser < 0) accuser = c;
+    else bystander = c;
+  end
+  if (rng_range(0, 1) == 1) begin
+    int swap;
+    swap = accuser;
+    accuser = bystander;
+    bystander = swap;
+  end
+  others = ~(4'b1 << joiner);
+  $display("joiner ch%0d, faulty ch%0d, accusing peer ch%0d, bystander ch%0d", joiner, faulty, accuser, bystander);
+
+  // Settings before the join
+  fault_reg_write(RegAccuse, {12'd0, 4'd1, 16'd0});
+  fault_reg_write(RegWatchdog, {16'd0, 8'd6, 8'd5});
+  fault_reg_write(RegScrub, 32'h0000_0021);
+  fault_reg_write(RegRebuildRate, 32'd3);
+  fault_wait_edges(3);
+
+  // Late join
+  running[joiner] = 1'b0;
+  compared[joiner] = 1'b0;
+  lockstep_set[joiner] = 1'b0;
+  reset_frame = frame_now() + 2;
+  if (reset_frame < 96) reset_frame = 96;
+  join_reset(joiner, reset_frame);
+  adopted = -1;
+  for (int frame = 0; frame < 60 && adopted < 0; frame++) begin
+    fault_wait_edges(1);
+    adopted = join_adopted_frame(joiner, reset_frame);
+  end
+  if (adopted < 0) begin
+    fail($sformatf("ch%0d reset in frame %0d never adopted", joiner, reset_frame));
+    return;
+  end
+  $display("ch%0d reset in frame %0d, adopted from frame %0d", joiner, reset_frame, adopted);
+  hit("late join");
+
+  // Peers rewrite the settings in frame n while the faulty channel sends bad words
+  write_frame = adopted + 6;
+  join_wait_frame(write_frame - 2);
+  cycles(int'(Cmd2First + Cmd2Slots) + 40);
+  for (int w = 0; w < 2; w++) begin
+    cmd_fault(faulty, joiner, 1, w, 32'h0, 1'b1);
+    cmd_fault(faulty, accuser, 1, w, 32'h0, 1'b1);
+  end
+  join_wait_frame(write_frame);
+  review_timed_write(others, slot0_cc_of(write_frame) + 100, RegAccuse, {12'd0, 4'd1, 16'd3}, "ACCUSE rewrite");
+  review_timed_write(others, slot0_cc_of(write_frame) + 120, RegWatchdog, {16'd0, 8'd7, 8'd3}, "WATCHDOG rewrite");
+  review_timed_write(others, slot0_cc_of(write_frame) + 140, RegScrub, 32'h0000_0011, "SCRUB rewrite");
+  review_timed_write(others, slot0_cc_of(write_frame) + 160, RegRebuildRate, 32'd4, "REBUILD_RATE rewrite");
+  void'(fault_regs.write(RegAccuse, {12'd0, 4'd1, 16'd3}));
+  void'(fault_regs.write(RegWatchdog, {16'd0, 8'd7, 8'd3}));
+  void'(fault_regs.write(RegScrub, 32'h0000_0011));
+  void'(fault_regs.write(RegRebuildRate, 32'd4));
+  join_wait_frame(write_frame + 1);
+  cycles(int'(Cmd2First + Cmd2Slots) + 40);
+  cmd_fault_clear(faulty, -1);
+  join_wait_frame(write_frame + 6);
+
+  // Accusation and exclusion, the same in every fault-free channel
+  for (longint f = adopted; f <= write_frame + 5; f++) begin
+    for (int c = 0; c < NumChannels; c++) begin
+      record_t own;
+      logic [NumChannels-1:0] accuse;
+      logic [NumChannels-1:0] exclude;
+      if (!own_record(c, f, own)) begin
+        fail($sformatf("ch%0d sent no record in frame %0d", c, f));
+        continue;
+      end
+      accuse = '0;
+      if (f == write_frame + 2 && (c == joiner || c == accuser)) accuse = 4'b1 << faulty;
+      exclude = f > write_frame + 2 ? 4'b1 << faulty : '0;
+      if ((f <= write_frame + 2 && own.health.accuse != accuse) || (c != faulty && own.health.exclude != exclude) ||
+          !own.health.adopted) begin
+        fail($sformatf("frame %0d: ch%0d%s health %08h (accuse %b, exclude %b), expected accuse %b, exclude %b", f, c,
+                       c == joiner ? " (joiner)" : "", own.health, own.health.accuse, own.health.exclude, accuse,
+                       exclude));
+      end
+      if (c == joiner && !own.health.cluster_hold) fail($sformatf("frame %0d: joiner not held", f));
+    end
+  end
+  hit("accusation in the joiner's first frames");
+
+  // Restart by a majority of the electorate, while the faulty channel sends another word
+  fault_seq++;
+  word = make_command(CmdRestart, 0, fault_seq);
+  fault_seq++;
+  dissent = make_command(CmdInclude, faulty, fault_seq);
+  voters = others & ~(4'b1 << faulty);
+  command_frame = frame_now() + 1;
+  join_wait_frame(command_frame);
+  begin
+    int tag_voters;
+    int tag_faulty;
+    tag_voters = timed_apb_push(voters, slot0_cc_of(command_frame) + 97, 1'b1, RegCmd, 32'(word));
+    tag_faulty = timed_apb_push(4'b1 << faulty, slot0_cc_of(command_frame) + 97, 1'b1, RegCmd, 32'(dissent));
+    timed_apb_wait(voters, tag_voters, slot0_cc_of(command_frame) + 100, "restart command write");
+    timed_apb_wait(4'b1 << faulty, tag_faulty, slot0_cc_of(command_frame) + 100, "dissenting command write");
+  end
+  lockstep_set = others;
+  review_watch_restart(4'hf, 40, rise, fall);
+  fault_note_restart();
+  expected_edge = review_command_edge(accuser, command_frame + 1, command_frame + 12, word, 3);
+  $display("restart executes by the model at the edge ending frame %0d; cluster reset rise %0d %0d %0d %0d, fall %0d %0d %0d %0d",
+           expected_edge, rise[0], rise[1], rise[2], rise[3], fall[0], fall[1], fall[2], fall[3]);
+  if (expected_edge != command_frame + 3) begin
+    fail($sformatf("the records give the restart at the edge ending frame %0d, the watchdog of 3 gives %0d",
+                   expected_edge, command_frame + 3));
+  end
+  for (int c = 0; c < NumChannels; c++) begin
+    if (c != joiner && rise[c] != expected_edge + 1) begin
+      fail($sformatf("ch%0d cluster reset rose in frame %0d, expected %0d", c, rise[c], expected_edge + 1));
+    end
+    if (fall[c] != expected_edge + 1 + longint'(RestartHoldFrames)) begin
+      fail($sformatf("ch%0d%s cluster reset fell in frame %0d, expected %0d", c, c == joiner ? " (joiner)" : "",
+                     fall[c], expected_edge + 1 + longint'(RestartHoldFrames)));
+    end
+  end
+  hit("majority restart with a joiner");
+
+  // Every channel runs again, the faulty one still excluded
+  set_lockstep(4'hf);
+  fault_exclude = 4'b1 << faulty;
+  fault_command_ok(CmdInclude, faulty);
+  fault_exclude = '0;
+  fault_expect_state('0, "faulty channel included after the restart");
+
+  // Majority command against the faulty channel's word, with the watchdog rewritten by all
+  fault_wait_edges(1);
+  command_frame = frame_now() + 1;
+  join_wait_frame(command_frame);
+  review_timed_write(4'hf, slot0_cc_of(command_frame) + 100, RegWatchdog, {16'd0, 8'd4, 8'd2}, "WATCHDOG after the restart");
+  void'(fault_regs.write(RegWatchdog, {16'd0, 8'd4, 8'd2}));
+  fault_seq++;
+  word = make_command(CmdClear, 0, fault_seq);
+  fault_seq++;
+  dissent = make_command(CmdExclude, joiner, fault_seq);
+  voters = ~(4'b1 << faulty);
+  join_wait_frame(command_frame + 1);
+  begin
+    int tag_voters;
+    int tag_faulty;
+    tag_voters = timed_apb_push(voters, slot0_cc_of(command_frame + 1) + 97, 1'b1, RegCmd, 32'(word));
+    tag_faulty = timed_apb_push(4'b1 << faulty, slot0_cc_of(command_frame + 1) + 97, 1'b1, RegCmd, 32'(dissent));
+    timed_apb_wait(voters, tag_voters, slot0_cc_of(command_frame + 1) + 100, "clear command write");
+    timed_apb_wait(4'b1 << faulty, tag_faulty, slot0_cc_of(command_frame + 1) + 100, "dissenting command write");
+  end
+  join_wait_frame(command_frame + 9);
+  expected_edge = review_command_edge(joiner, command_frame + 2, command_frame + 8, word, 2);
+  $display("clear executes by the model at the edge ending frame %0d", expected_edge);
+  if (expected_edge != command_frame + 3) begin
+    fail($sformatf("the records give the clear at the edge ending frame %0d, the watchdog of 2 gives %0d",
+                   expected_edge, command_frame + 3));
+  end
+  for (int c = 0; c < NumChannels; c++) begin
+    if (c == faulty) continue;
+    for (longint f = command_frame + 2; f <= expected_edge + 1; f++) begin
+      longint sent;
+      sent = record_command(c, f);
+      if (sent != (f <= expected_edge ? longint'(word[15:0]) : 0)) begin
+        fail($sformatf("ch%0d%s sends command %04h in frame %0d, the clear executes at the edge ending frame %0d", c,
+                       c == joiner ? " (joiner)" : "", sent, f, expected_edge));
+      end
+    end
+  end
+  fault_clear_counts();
+  hit("majority command against a faulty word");
+
+  lockstep_set = voters;
+  fault_reg_expect(RegCmdStatus, 32'h0000_ff03, {16'd0, word.seq, 8'd0}, "command status of the clear");
+  set_lockstep(4'hf);
+  fault_expect_state('0, "nobody excluded at the end");
+endtask
+
+// LINK COMPENSATION ACROSS A RESTART
+// One channel holds a LINK_COMP above its reset value, which moves its own frame edge
+// against the others. A restart keeps the setting, so that offset must not change.
+function automatic void review_offsets(input int reference, input realtime first, input realtime last,
+                                       output real offset[NumChannels], output int frames);
+  real sum[NumChannels];
+  for (int c = 0; c < NumChannels; c++) sum[c] = 0.0;
+  frames = 0;
+  foreach (mark_log[reference][i]) begin
+    bit complete;
+    real delta[NumChannels];
+    if (mark_log[reference][i].kind != CtrlMarker || mark_log[reference][i].t < first ||
+        mark_log[reference][i].t > last) continue;
+    complete = 1'b1;
+    for (int c = 0; c < NumChannels; c++) begin
+      realtime t;
+      t = review_marker_time(c, longint'(mark_log[reference][i].frame));
+      if (t < 0.0) complete = 1'b0;
+      else delta[c] = (t - mark_log[reference][i].t) / NominalPeriod;
+    end
+    if (!complete) continue;
+    for (int c = 0; c < NumChannels; c++) sum[c] += delta[c];
+    frames++;
+  end
+  for (int c = 0; c < NumChannels; c++) offset[c] = frames == 0 ? 0.0 : sum[c] / real'(frames);
+endfunction
+
+task automatic test_review_restart_linkcomp();
+  int biased;
+  int reference;
+  int unit;
+  int frames;
+  int measured;
+  logic [31:0] value;
+  logic [31:0] data;
+  real spread;
+  real worst;
+  real offset_before[NumChannels];
+  real offset_after[NumChannels];
+  realtime start;
+  realtime restart_time;
+  realtime release_time;
+  longint rise[NumChannels];
+  longint fall[NumChannels];
+  fault_allow_frames(200);
+
+  // Half cycles once LINK_COMP has a seventh bit
+  unit = LinkCompW > 6 ? 1 : 2;
+  biased = int'(rng_range(0, 3));
+  reference = (biased + 1) % NumChannels;
+  value = '0;
+  for (int l = 0; l < NumLinks; l++) value[8*l+:8] = 8'(int'(LinkCompReset) + 3 / unit);
+  $display("ch%0d LINK_COMP %08h, reset value %0d per link", biased, value, LinkCompReset);
+  lockstep_set = 4'b1 << biased;
+  fault_reg_write(RegLinkComp, value);
+  lockstep_set = 4'hf;
+  fault_wait_edges(12);
+
+  // Offsets before the restart
+  start = $realtime;
+  fault_wait_edges(16);
+  review_offsets(reference, start, $realtime, offset_before, frames);
+
+  // Restart
+  restart_time = $realtime;
+  fault_send_restart();
+  review_watch_restart(4'hf, 40, rise, fall);
+  fault_note_restart();
+  release_time = $realtime;
+  for (int c = 0; c < NumChannels; c++) begin
+    if (rise[c] != rise[reference] || fall[c] != fall[reference]) begin
+      fail($sformatf("ch%0d cluster reset from frame %0d to %0d, ch%0d from %0d to %0d", c, rise[c], fall[c],
+                     reference, rise[reference], fall[reference]));
+    end
+  end
+
+  // Offsets after the release, and the spread throughout
+  fault_wait_edges(16);
+  review_offsets(reference, release_time, $realtime, offset_after, measured);
+  worst = review_spread(4'hf, start, $realtime - FrameTime / 2, frames);
+  spread = review_spread(4'hf, restart_time, release_time, measured);
+  $display("METRIC edge_spread %0.3f", worst);
+  $display("edge spread %0.3f cycles through the restart, %0.3f over %0d frames in all", spread, worst, frames);
+  if (worst > 3.0) fail($sformatf("edge spread %0.3f cycles, target 3", worst));
+  for (int c = 0; c < NumChannels; c++) begin
+    $display("ch%0d edge against ch%0d: %0.3f cycles before the restart, %0.3f after", c, reference, offset_before[c],
+             offset_after[c]);
+    if (offset_after[c] - offset_before[c] > 0.5 || offset_before[c] - offset_after[c] > 0.5) begin
+      fail($sformatf("ch%0d frame edge moved by %0.3f cycles across the restart", c, offset_after[c] - offset_before[c]));
+    end
+  end
+
+  // The setting itself survives
+  lockstep_set = 4'b1 << biased;
+  fault_reg_read(RegLinkComp, data);
+  if (data != value) fail($sformatf("ch%0d LINK_COMP reads %08h after the restart, written %08h", biased, data, value));
+  lockstep_set = 4'hf;
+  hit("restart with a biased LINK_COMP");
+endtask
+
+// RESTART DURING A WRITE STORM
+// Single writes to one bank keep its write queue full while narrow reads hold the bank,
+// so pushes are refused around the restart edge. Afterwards every stormed word must read
+// alike in every channel, with a value the model allows.
+task automatic test_review_restart_storm();
+  localparam longint Base = 1024;
+  fault_allow_frames(400);
+  fill_region(Base, 272);
+  for (int round = 0; round < 2; round++) begin
+    int bank;
+    longint cc;
+    longint rise[NumChannels];
+    longint fall[NumChannels];
+    bank = int'(rng_range(0, 3));
+    $display("%t storm on bank %0d", $realtime, bank);
+    cc = issue_base();
+    bank_storm(cc, bank, Base, 6);
+    wait_cc(cc + 2 * SlotsPerFrame + int'(rng_range(0, SlotsPerFrame)));
+    fault_send_restart();
+    review_watch_restart(4'hf, 40, rise, fall);
+    fault_note_restart();
+    for (int c = 0; c < NumChannels; c++) begin
+      if (rise[c] != rise[0] || fall[c] != fall[0]) fail($sformatf("ch%0d cluster reset from frame %0d to %0d, ch0 from %0d to %0d",
+                                                                 c, rise[c], fall[c], rise[0], fall[0]));
+    end
+    hit("restart in a bank storm");
+
+    // reads of the stormed words
+    cc = issue_base();
+    for (int i = 0; i < 64; i++) begin
+      void'(push_read(cc + 3 * i, 4'(i), word_addr(Base + 4 * (1 + i) + bank), 1, BurstIncr, "stormed word"));
+    end
+    void'(push_read(cc + 200, 4'hf, word_addr(Base + bank), 8, BurstIncr, "storm read word"));
+    fault_drain();
+  end
+  fault_expect_state('0, "nobody excluded after the storms");
+endtask
+
+// A FLIT REPEATED OR DROPPED
+// Report slice halves: symbol errors per channel (0 to 3), CRC errors (4 to 6), missing
+// flits (7 to 9) and lost copies (10 to 12) per link, then uncorrectable words (13).
+task automatic review_report_half(input int chan, input int index, output longint count);
+  logic [31:0] data;
+  fault_reg_read(RegReport + RegStride * (int'(ReportSlices) * chan + index / 2), data);
+  count = longint'(index % 2 == 0 ? data[15:0] : data[31:16]);
+endtask
+
+task automatic test_review_phy_slip(input bit repeated);
+  int sender;
+  int receiver;
+  int link;
+  int rx_link;
+  longint link_errors;
+  fault_allow_frames(200);
+  fill_region(0, 256);
+  sender = int'(rng_range(0, 3));
+  receiver = (sender + 1 + int'(rng_range(0, 2))) % NumChannels;
+  link = link_of(sender, receiver);
+  rx_link = link_of(receiver, sender);
+  $display("ch%0d to ch%0d: one flit %s", sender, receiver, repeated ? "repeated" : "dropped");
+
+  // a dropped flit needs a delay to take back
+  if (!repeated) begin
+    phy_delay(sender, link, 1);
+    fault_wait_edges(4);
+    fault_command_ok(CmdClear, 0);
+    fault_clear_counts();
+  end
+
+  // the slip in mid-frame, under read traffic
+  fault_traffic(700, 0, 256, 1'b0);
+  fault_wait_edges(1);
+  cycles(SlotsPerFrame / 2 + int'(rng_range(0, SlotsPerFrame / 4)));
+  phy_delay(sender, link, repeated ? 1 : 0);
+  hit(repeated ? "flit repeated" : "flit dropped");
+  fault_drain();
+  fault_expect_state('0, "nobody excluded after a slip");
+
+  // the link error shows in the reports of the receiver, and nothing else does
+  fault_wait_edges(int'(ReportSlices) + 2);
+  link_errors = 0;
+  for (int c = 0; c < NumChannels; c++) begin
+    for (int index = 0; index < 14; index++) begin
+      longint count;
+      bit expected_link;
+      review_report_half(c, index, count);
+      expected_link = c == receiver && (index == 4 + rx_link || index == 7 + rx_link);
+      if (expected_link) link_errors += count;
+      else if (count != 0 && !(c == receiver && index == 10 + rx_link)) begin
+        fail($sformatf("ch%0d report half %0d reads %0d after the slip", c, index, count));
+      end
+    end
+  end
+  $display("ch%0d link %0d: %0d CRC errors and missing flits", receiver, rx_link, link_errors);
+  if (link_errors == 0) fail($sformatf("no link error of ch%0d link %0d in the reports", receiver, rx_link));
+  if (link_errors > SlotsPerFrame) fail($sformatf("%0d link errors, more than a frame", link_errors));
+endtask
+
+// FRAME SKEW AT THE WORST LINK PHASES
+// Channels 0 to 2 are fault-free and channel 3 is silent or two-faced. The two directions
+// between channels 0 and 1 take every pair of phases, and for each pair the three clocks
+// take every sign of 100 ppm. A phase is changed only while its link relocks.
+task automatic test_review_skew(input bit two_faced, input bit worst_only);
+  real phases[3] = '{0.0, 0.5, 0.95};
+  int bad;
+  int settle;
+  int window;
+  real worst;
+  int total;
+  bad = 3;
+  settle = FrameCycles == FrameCyclesFull ? 1 : 2;
+  window = FrameCycles == FrameCyclesFull ? 4 : 6;
+  set_lockstep(4'b0111);
+  watchdog_limit = 1000 * FrameCycles * (FrameCycles == FrameCyclesFull ? 1 : 2);
+
+  // Power-up with the link phases at zero
+  for (int ch = 0; ch < NumChannels; ch++) begin
+    clock_setup(ch, 0.0, real'(rng_range(0, 2083)));
+    core_rst_req[ch] = 1'b1;
+    for (int l = 0; l < NumLinks; l++) begin
+      rx_rst_req[ch][l] = 1'b1;
+      phy_relock(ch, l, int'(rng_range(0, FlitW - 1)));
+      phy_phase(ch, l, 0.0);
+    end
+  end
+  if (two_faced) begin
+    phy_delay(bad, link_to(bad, 0), 3);
+    phy_delay(bad, link_to(bad, 1), 0);
+    phy_delay(bad, link_to(bad, 2), 6);
+  end else begin
+    for (int l = 0; l < NumLinks; l++) phy_drop(bad, l, 1'b1);
+  end
+  for (int ch = 0; ch < NumChannels; ch++) clock_start(ch);
+  cycles(24);
+  for (int ch = 0; ch < NumChannels; ch++) begin
+    for (int l = 0; l < NumLinks; l++) rx_rst_req[ch][l] = 1'b0;
+    core_rst_req[ch] = 1'b0;
+  end
+  wait_clusters();
+  relax_accusation();
+  wait_frames(4);
+
+  worst = 0.0;
+  total = 0;
+  for (int pair = 0; pair < 9; pair++) begin
+    real forward;
+    real backward;
+    forward = phases[pair/3];
+    backward = phases[pair%3];
+    if (worst_only && !(forward == 0.0 && backward == 0.95)) continue;
+    phy_relock(0, link_to(0, 1), int'(rng_range(0, FlitW - 1)));
+    phy_relock(1, link_to(1, 0), int'(rng_range(0, FlitW - 1)));
+    phy_phase(0, link_to(0, 1), forward * NominalPeriod);
+    phy_phase(1, link_to(1, 0), backward * NominalPeriod);
+    wait_frames(3);
+    for (int signs = 0; signs < 8; signs++) begin
+      realtime first;
+      real spread;
+      int frames;
+      for (int ch = 0; ch < 3; ch++) clock_setup(ch, signs[ch] ? -100.0 : 100.0, 0.0);
+      clock_setup(bad, signs[0] ^ signs[1] ^ signs[2] ? -100.0 : 100.0, 0.0);
+      wait_frames(settle);
+      first = $realtime;
+      wait_frames(window);
+      spread = review_spread(4'b0111, first, $realtime - FrameTime / 2, frames);
+      $display("phases %0.2f and %0.2f, ppm %s%s%s: edge spread %0.3f cycles over %0d frames", forward, backward,
+               signs[0] ? "-" : "+", signs[1] ? "-" : "+", signs[2] ? "-" : "+", spread, frames);
+      if (frames < window - 2) fail($sformatf("only %0d frames measured", frames));
+      if (spread > 3.0) fail($sformatf("edge spread %0.3f cycles at phases %0.2f and %0.2f, signs %03b, target 3",
+                                       spread, forward, backward, signs));
+      if (spread > worst) worst = spread;
+      total += frames;
+    end
+  end
+  $display("METRIC edge_spread %0.3f", worst);
+  $display("METRIC edge_spread_frames %0d", total);
+  for (int ch = 0; ch < 3; ch++) if (!chan_released(ch)) fail($sformatf("ch%0d cluster not running", ch));
+  fault_traffic(200, 0, 64, 1'b0);
+  run_until_done();
+endtask
+
+// DISPATCH
+string review_tests[$] = '{"top_review_join_policy", "top_review_restart_linkcomp", "top_review_restart_storm",
+                            "top_review_phy_repeat", "top_review_phy_drop", "top_review_skew_silent",
+                            "top_review_skew_two_faced", "top_review_skew_silent_4096"};
+
+task automatic run_review_test(input string name, output bit found);
+  found = 1'b0;
+  foreach (review_tests[i]) if (review_tests[i] == name) found = 1'b1;
+  if (!found) return;
+  if (name.substr(0, 15) != "top_review_skew_") fault_start(1'b1);
+  case (name)
+    "top_review_join_policy": test_review_join_policy();
+    "top_review_restart_linkcomp": test_review_restart_linkcomp();
+    "top_review_restart_storm": test_review_restart_storm();
+    "top_review_phy_repeat": test_review_phy_slip(1'b1);
+    "top_review_phy_drop": test_review_phy_slip(1'b0);
+    "top_review_skew_silent": test_review_skew(1'b0, 1'b0);
+    "top_review_skew_two_faced": test_review_skew(1'b1, 1'b0);
+    "top_review_skew_silent_4096": test_review_skew(1'b0, 1'b1);
+    default: ;
+  endcase
+endtask
