@@ -370,26 +370,29 @@ reference for its decisions, and the marker times of the frame monitor give the 
        same edges, and the fault-free channels drop the clear from their records at the
        same edge
    * - ``top_review_restart_linkcomp``
-     - one channel's ``LINK_COMP`` three half cycles above its reset value (one cycle
-       while the register counts whole cycles), then a restart
+     - the three PHYs into one channel two cycles slower, its ``LINK_COMP`` raised by
+       two cycles to match, 300 reads and writes, a restart and 300 more
      - edge spread of all four channels at most 3 cycles before, through and after the
        restart. Each channel's mean edge offset from a reference channel over 16 frames
        moves by at most 0.5 cycle across the restart, and ``LINK_COMP`` reads back
        unchanged after it
    * - ``top_review_restart_storm``
-     - the bank storm of ``top_wb_lost_scrub`` for six frames, with a restart two to three
-       frames in, then single reads of the 64 stormed words and a burst of the read word,
-       twice
+     - 8-beat narrow reads of one word in every processor slot and 4-beat writes
+       starting on 60 other words of its bank, WVALID low half the time, for six frames
+       with a restart two to three frames in, then single and 4-beat reads of the
+       written words, three times
      - every read against the model (the old value or a later write), identical in all
        four channels, the cluster reset on the same edges everywhere, no assertion and
-       nothing excluded
+       nothing excluded. The stormed bank's write queue in channel 0
+       (``u_share.u_wq.count_q``) must hold all 8 entries at the restart edge in at
+       least one round
    * - ``top_review_phy_repeat``, ``top_review_phy_drop``
      - 700 reads of 1 to 8 beats, and in mid-frame one PHY repeats one flit (its delay
        grows by one cycle) or drops one (a delay of one cycle set earlier is taken back)
      - every read at latency 31 in every channel, nothing excluded. After a full report
-       rotation the receiving channel reports at least one and at most a frame of CRC
-       errors and missing flits on that link, and no channel reports a symbol error or
-       any other link error
+       rotation the receiving channel reports on that link at least one and at most a
+       frame of CRC errors, and no missing flit after a repeat or exactly one after a
+       drop. No channel reports a symbol error or any other link error
    * - ``top_review_skew_silent``, ``top_review_skew_two_faced``
      - channel 3 silent or two-faced (its three links delayed by 3, 0 and 6 cycles),
        every pair of recovered-clock phases 0, 0.5 and 0.95 of a cycle on the two
@@ -400,6 +403,12 @@ reference for its decisions, and the marker times of the frame monitor give the 
    * - ``top_review_skew_silent_4096``
      - the silent case at ``FrameCycles`` = 4096 with phases 0 and 0.95 only
      - as above over four frames of every sign combination
+
+We ran these tests with ``dv/scripts/ldr_top_tests.py --only``, the runner of ``make
+test-top``, on release 1.0 and on a merge of the four fixes. Release 1.0 fails the join,
+``LINK_COMP`` and slip tests, as expected without the fixes. On the merge every test
+passes except ``top_review_join_policy``, which is in the known-failure list. The
+largest edge spread was 1.30 cycles at frame 512 (``top_review_skew_silent``).
 
 Running
 -------

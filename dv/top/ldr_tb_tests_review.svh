@@ -52,14 +52,35 @@ function automatic real review_spread(input bit [NumChannels-1:0] set, input rea
   return worst;
 endfunction
 
+// Entries in one bank's write queue of channel 0.
+function automatic int review_queue_level(input int bank);
+  case (bank)
+    0: return int'(g_chan[0].u_dut.u_share.u_wq.count_q[0]);
+    1: return int'(g_chan[0].u_dut.u_share.u_wq.count_q[1]);
+    2: return int'(g_chan[0].u_dut.u_share.u_wq.count_q[2]);
+    default: return int'(g_chan[0].u_dut.u_share.u_wq.count_q[3]);
+  endcase
+endfunction
+
 // CLUSTER RESET TRANSITIONS
 // Frame of the first rise and the following fall of every channel's cluster reset, found
-// by polling each cycle until every channel of the set has fallen again.
+// by polling each cycle until every channel of the set has fallen again, and the level of
+// a bank's write queue in channel 0 at the rise.
 task automatic review_watch_restart(input bit [NumChannels-1:0] set, input int frames,
                                     output longint rise[NumChannels], output longint fall[NumChannels]);
+  int level;
+  review_watch_queue(set, frames, 0, rise, fall, level);
+endtask
+
+task automatic review_watch_queue(input bit [NumChannels-1:0] set, input int frames, input int bank,
+                                  output longint rise[NumChannels], output longint fall[NumChannels],
+                                  output int level);
   bit done;
   int guard;
+  int last_level;
   logic previous[NumChannels];
+  level = -1;
+  last_level = review_queue_level(bank);
   for (int c = 0; c < NumChannels; c++) begin
     rise[c] = -1;
     fall[c] = -1;
@@ -69,6 +90,8 @@ task automatic review_watch_restart(input bit [NumChannels-1:0] set, input int f
   do begin
     cycles(1);
     done = 1'b1;
+    if (previous[0] !== 1'b1 && cluster_rst[0] === 1'b1 && level < 0) level = last_level;
+    last_level = review_queue_level(bank);
     for (int c = 0; c < NumChannels; c++) begin
       if (previous[c] !== 1'b1 && cluster_rst[c] === 1'b1 && rise[c] < 0) rise[c] = review_frame_at(c, $realtime);
       if (previous[c] === 1'b1 && cluster_rst[c] === 1'b0 && fall[c] < 0) fall[c] = review_frame_at(c, $realtime);
@@ -210,6 +233,18 @@ task automatic test_review_join_policy();
   join_wait_frame(write_frame + 6);
 
   // Accusation and exclusion, the same in every fault-free channel
+  for (longint f = write_frame - 1; f <= write_frame + 3; f++) begin
+    string line;
+    line = $sformatf("frame %0d health and record words 9, 8:", f);
+    for (int c = 0; c < NumChannels; c++) begin
+      record_t own;
+      logic [RecordW-1:0] bits;
+      if (!own_record(c, f, own)) continue;
+      bits = own;
+      line = {line, $sformatf(" ch%0d %08h %016h", c, own.health, 64'(bits >> (PayloadW * 8)))};
+    end
+    $display("%s", line);
+  end
   for (longint f = adopted; f <= write_frame + 5; f++) begin
     for (int c = 0; c < NumChannels; c++) begin
       record_t own;
@@ -325,8 +360,8 @@ task automatic test_review_join_policy();
 endtask
 
 // LINK COMPENSATION ACROSS A RESTART
-// One channel holds a LINK_COMP above its reset value, which moves its own frame edge
-// against the others. A restart keeps the setting, so that offset must not change.
+// The links into one channel are two cycles longer, and its LINK_COMP is raised to match.
+// A restart keeps the setting, so no frame edge may move against the others.
 function automatic void review_offsets(input int reference, input realtime first, input realtime last,
                                        output real offset[NumChannels], output int frames);
   real sum[NumChannels];
@@ -375,12 +410,17 @@ task automatic test_review_restart_linkcomp();
   biased = int'(rng_range(0, 3));
   reference = (biased + 1) % NumChannels;
   value = '0;
-  for (int l = 0; l < NumLinks; l++) value[8*l+:8] = 8'(int'(LinkCompReset) + 3 / unit);
+  for (int l = 0; l < NumLinks; l++) value[8*l+:8] = 8'(int'(LinkCompReset) + 4 / unit);
   $display("ch%0d LINK_COMP %08h, reset value %0d per link", biased, value, LinkCompReset);
   lockstep_set = 4'b1 << biased;
   fault_reg_write(RegLinkComp, value);
   lockstep_set = 4'hf;
+  for (int c = 0; c < NumChannels; c++) if (c != biased) phy_delay(c, link_to(c, biased), 2);
   fault_wait_edges(12);
+  fault_command_ok(CmdClear, 0);
+  fault_clear_counts();
+  fault_traffic(300, 0, 256, 1'b1);
+  fault_drain();
 
   // Offsets before the restart
   start = $realtime;
@@ -416,7 +456,9 @@ task automatic test_review_restart_linkcomp();
     end
   end
 
-  // The setting itself survives
+  // Reads over the longer links, and the setting itself
+  fault_traffic(300, 0, 256, 1'b1);
+  fault_drain();
   lockstep_set = 4'b1 << biased;
   fault_reg_read(RegLinkComp, data);
   if (data != value) fail($sformatf("ch%0d LINK_COMP reads %08h after the restart, written %08h", biased, data, value));
@@ -425,40 +467,59 @@ task automatic test_review_restart_linkcomp();
 endtask
 
 // RESTART DURING A WRITE STORM
-// Single writes to one bank keep its write queue full while narrow reads hold the bank,
-// so pushes are refused around the restart edge. Afterwards every stormed word must read
-// alike in every channel, with a value the model allows.
+// Narrow reads hold one bank while 4-beat writes start on its words, with WVALID gaps, so
+// the bank's write queue is full and a word of a partly received burst waits for it at
+// the restart edge. Afterwards every stormed word must read alike in every channel, with
+// a value the model allows.
+localparam longint StormBase = 1024;
+localparam int StormWords = 60;
+localparam int QueueDepth = 8;  // entries of one bank's write queue
+
+function automatic void review_storm(input longint cc, input int bank, input int frames);
+  for (int i = 0; i < frames * SlotsPerFrame / 8; i++) narrow_read(cc, (StormBase + bank) * 8, 0, 8, "bank storm read");
+  for (int i = 0; i < frames * SlotsPerFrame / 8; i++) begin
+    void'(push_write(cc + 2 * i, 4'(i), word_addr(StormBase + 4 * (1 + i % StormWords) + bank), 4, BurstIncr,
+                     "bank storm write"));
+  end
+endfunction
+
 task automatic test_review_restart_storm();
-  localparam longint Base = 1024;
-  fault_allow_frames(400);
-  fill_region(Base, 272);
-  for (int round = 0; round < 2; round++) begin
+  fault_allow_frames(500);
+  fill_region(StormBase, 256);
+  for (int round = 0; round < 3; round++) begin
     int bank;
+    int level;
     longint cc;
     longint rise[NumChannels];
     longint fall[NumChannels];
     bank = int'(rng_range(0, 3));
     $display("%t storm on bank %0d", $realtime, bank);
+    wvalid_gap_pct = 50;
     cc = issue_base();
-    bank_storm(cc, bank, Base, 6);
+    review_storm(cc, bank, 6);
     wait_cc(cc + 2 * SlotsPerFrame + int'(rng_range(0, SlotsPerFrame)));
     fault_send_restart();
-    review_watch_restart(4'hf, 40, rise, fall);
+    review_watch_queue(4'hf, 40, bank, rise, fall, level);
     fault_note_restart();
+    wvalid_gap_pct = 0;
+    $display("%t write queue of bank %0d held %0d entries at the restart edge", $realtime, bank, level);
+    if (level == QueueDepth) hit("full write queue at a restart");
     for (int c = 0; c < NumChannels; c++) begin
       if (rise[c] != rise[0] || fall[c] != fall[0]) fail($sformatf("ch%0d cluster reset from frame %0d to %0d, ch0 from %0d to %0d",
                                                                  c, rise[c], fall[c], rise[0], fall[0]));
     end
     hit("restart in a bank storm");
 
-    // reads of the stormed words
+    // reads of the stormed words and the rest of their bursts
     cc = issue_base();
-    for (int i = 0; i < 64; i++) begin
-      void'(push_read(cc + 3 * i, 4'(i), word_addr(Base + 4 * (1 + i) + bank), 1, BurstIncr, "stormed word"));
+    for (int i = 0; i < StormWords; i++) begin
+      void'(push_read(cc + 3 * i, 4'(i), word_addr(StormBase + 4 * (1 + i) + bank), 1, BurstIncr, "stormed word"));
+      void'(push_read(cc + 3 * i + 1, 4'(i), word_addr(StormBase + 4 * (1 + i) + bank), 4, BurstIncr, "stormed burst"));
     end
-    void'(push_read(cc + 200, 4'hf, word_addr(Base + bank), 8, BurstIncr, "storm read word"));
+    void'(push_read(cc + 200, 4'hf, word_addr(StormBase + bank), 8, BurstIncr, "storm read word"));
     fault_drain();
   end
+  require("full write queue at a restart");
   fault_expect_state('0, "nobody excluded after the storms");
 endtask
 
@@ -476,14 +537,16 @@ task automatic test_review_phy_slip(input bit repeated);
   int receiver;
   int link;
   int rx_link;
-  longint link_errors;
+  longint crc_errors;
+  longint missing;
   fault_allow_frames(200);
   fill_region(0, 256);
   sender = int'(rng_range(0, 3));
   receiver = (sender + 1 + int'(rng_range(0, 2))) % NumChannels;
   link = link_of(sender, receiver);
   rx_link = link_of(receiver, sender);
-  $display("ch%0d to ch%0d: one flit %s", sender, receiver, repeated ? "repeated" : "dropped");
+  if (repeated) $display("ch%0d to ch%0d: one flit repeated", sender, receiver);
+  else $display("ch%0d to ch%0d: one flit dropped", sender, receiver);
 
   // a dropped flit needs a delay to take back
   if (!repeated) begin
@@ -504,22 +567,27 @@ task automatic test_review_phy_slip(input bit repeated);
 
   // the link error shows in the reports of the receiver, and nothing else does
   fault_wait_edges(int'(ReportSlices) + 2);
-  link_errors = 0;
+  crc_errors = 0;
+  missing = 0;
   for (int c = 0; c < NumChannels; c++) begin
     for (int index = 0; index < 14; index++) begin
       longint count;
-      bit expected_link;
       review_report_half(c, index, count);
-      expected_link = c == receiver && (index == 4 + rx_link || index == 7 + rx_link);
-      if (expected_link) link_errors += count;
+      if (c == receiver && index == 4 + rx_link) crc_errors = count;
+      else if (c == receiver && index == 7 + rx_link) missing = count;
       else if (count != 0 && !(c == receiver && index == 10 + rx_link)) begin
         fail($sformatf("ch%0d report half %0d reads %0d after the slip", c, index, count));
       end
     end
   end
-  $display("ch%0d link %0d: %0d CRC errors and missing flits", receiver, rx_link, link_errors);
-  if (link_errors == 0) fail($sformatf("no link error of ch%0d link %0d in the reports", receiver, rx_link));
-  if (link_errors > SlotsPerFrame) fail($sformatf("%0d link errors, more than a frame", link_errors));
+
+  // Every later slot of the frame fails its CRC, and a drop leaves the last slot missing.
+  $display("ch%0d link %0d: %0d CRC errors, %0d missing flits", receiver, rx_link, crc_errors, missing);
+  if (crc_errors == 0 || crc_errors + missing > SlotsPerFrame) begin
+    fail($sformatf("ch%0d link %0d reports %0d CRC errors after the slip", receiver, rx_link, crc_errors));
+  end
+  if (missing != (repeated ? 0 : 1)) fail($sformatf("ch%0d link %0d reports %0d missing flits after the slip", receiver,
+                                                   rx_link, missing));
 endtask
 
 // FRAME SKEW AT THE WORST LINK PHASES
@@ -534,8 +602,8 @@ task automatic test_review_skew(input bit two_faced, input bit worst_only);
   real worst;
   int total;
   bad = 3;
-  settle = FrameCycles == FrameCyclesFull ? 1 : 2;
-  window = FrameCycles == FrameCyclesFull ? 4 : 6;
+  settle = 1;
+  window = FrameCycles == FrameCyclesFull ? 4 : 5;
   set_lockstep(4'b0111);
   watchdog_limit = 1000 * FrameCycles * (FrameCycles == FrameCyclesFull ? 1 : 2);
 
