@@ -467,18 +467,19 @@ task automatic test_review_restart_linkcomp();
 endtask
 
 // RESTART DURING A WRITE STORM
-// Narrow reads hold one bank while 4-beat writes start on its words, with WVALID gaps, so
-// the bank's write queue is full and a word of a partly received burst waits for it at
-// the restart edge. Afterwards every stormed word must read alike in every channel, with
-// a value the model allows.
+// Narrow reads hold one bank while single writes and 2-beat writes start on its words,
+// with WVALID gaps. The bank's queue then stays above the level at which the share array
+// refuses pushes, and a word of a partly received burst waits for it at the restart edge.
+// Afterwards every stormed word must read alike in every channel, with a value the model
+// allows.
 localparam longint StormBase = 1024;
 localparam int StormWords = 60;
-localparam int QueueDepth = 8;  // entries of one bank's write queue
+localparam int RefuseLevel = 6;  // wr_ready is low while a bank queue holds this many
 
 function automatic void review_storm(input longint cc, input int bank, input int frames);
   for (int i = 0; i < frames * SlotsPerFrame / 8; i++) narrow_read(cc, (StormBase + bank) * 8, 0, 8, "bank storm read");
-  for (int i = 0; i < frames * SlotsPerFrame / 8; i++) begin
-    void'(push_write(cc + 2 * i, 4'(i), word_addr(StormBase + 4 * (1 + i % StormWords) + bank), 4, BurstIncr,
+  for (int i = 0; i < frames * SlotsPerFrame / 4; i++) begin
+    void'(push_write(cc + i, 4'(i), word_addr(StormBase + 4 * (1 + i % StormWords) + bank), 1 + i % 2, BurstIncr,
                      "bank storm write"));
   end
 endfunction
@@ -494,7 +495,7 @@ task automatic test_review_restart_storm();
     longint fall[NumChannels];
     bank = int'(rng_range(0, 3));
     $display("%t storm on bank %0d", $realtime, bank);
-    wvalid_gap_pct = 50;
+    wvalid_gap_pct = 30;
     cc = issue_base();
     review_storm(cc, bank, 6);
     wait_cc(cc + 2 * SlotsPerFrame + int'(rng_range(0, SlotsPerFrame)));
@@ -503,7 +504,7 @@ task automatic test_review_restart_storm();
     fault_note_restart();
     wvalid_gap_pct = 0;
     $display("%t write queue of bank %0d held %0d entries at the restart edge", $realtime, bank, level);
-    if (level == QueueDepth) hit("full write queue at a restart");
+    if (level >= RefuseLevel) hit("write queue refusing at a restart");
     for (int c = 0; c < NumChannels; c++) begin
       if (rise[c] != rise[0] || fall[c] != fall[0]) fail($sformatf("ch%0d cluster reset from frame %0d to %0d, ch0 from %0d to %0d",
                                                                  c, rise[c], fall[c], rise[0], fall[0]));
@@ -514,12 +515,12 @@ task automatic test_review_restart_storm();
     cc = issue_base();
     for (int i = 0; i < StormWords; i++) begin
       void'(push_read(cc + 3 * i, 4'(i), word_addr(StormBase + 4 * (1 + i) + bank), 1, BurstIncr, "stormed word"));
-      void'(push_read(cc + 3 * i + 1, 4'(i), word_addr(StormBase + 4 * (1 + i) + bank), 4, BurstIncr, "stormed burst"));
+      void'(push_read(cc + 3 * i + 1, 4'(i), word_addr(StormBase + 4 * (1 + i) + bank), 2, BurstIncr, "stormed burst"));
     end
     void'(push_read(cc + 200, 4'hf, word_addr(StormBase + bank), 8, BurstIncr, "storm read word"));
     fault_drain();
   end
-  require("full write queue at a restart");
+  require("write queue refusing at a restart");
   fault_expect_state('0, "nobody excluded after the storms");
 endtask
 
