@@ -341,6 +341,83 @@ health words.
        planned one, no record after it carries a command, ``CMD`` and ``CMD_STATUS``
        read zero after the release, nothing is excluded and ``CMD_DONE`` stays clear
 
+Agreed settings, link compensation, restarts and link slips
+------------------------------------------------------------
+
+These tests start like the fault and register tests, except the skew tests, which power
+up on their own. As in the command tests, the records that each channel launches are the
+reference for its decisions, and the marker times of the frame monitor give the edges.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks beyond the common ones
+   * - ``top_review_join_policy``
+     - every policy setting at a value other than its reset value (accusation threshold
+       0), then a late join. Six frames after the adoption the three peers lower the
+       threshold to 3 and change the other settings, while round-1 words of a faulty
+       channel fail their CRC towards the joiner and one peer for three frames. A restart
+       is written by the two fault-free peers and another command word by the faulty
+       channel. After the release all four change the command watchdog to 2 and write a
+       clear command, except the faulty channel, which writes another word
+     - no accusation before the second frame after the threshold write, then the joiner
+       and the peer accuse the faulty channel in exactly that frame and every fault-free
+       channel, the joiner included, excludes it at the following edge. The restart and
+       the clear execute at the edge that the command rule gives from the agreed records
+       (watchdog 3, then 2), the cluster reset of every channel rises and falls on the
+       same edges, and the fault-free channels drop the clear from their records at the
+       same edge
+   * - ``top_review_restart_linkcomp``
+     - the three PHYs into one channel two cycles slower, its ``LINK_COMP`` raised by
+       two cycles to match, 300 reads and writes, a restart and 300 more
+     - edge spread of all four channels at most 3 cycles before, through and after the
+       restart. Each channel's mean edge offset from a reference channel over 16 frames
+       moves by at most 0.5 cycle across the restart, and ``LINK_COMP`` reads back
+       unchanged after it
+   * - ``top_review_restart_storm``
+     - 8-beat narrow reads of one word in every processor slot and single and 2-beat
+       writes starting on 60 other words of its bank, WVALID low 30% of cycles, for six
+       frames with a restart two to three frames in, then single and 2-beat reads of the
+       written words, three times
+     - every read against the model (the old value or a later write), identical in all
+       four channels, the cluster reset on the same edges everywhere, no assertion and
+       nothing excluded. The stormed bank's write queue in channel 0
+       (``u_share.u_wq.count_q``) must hold at least 6 entries, so that the share array
+       refuses pushes, at the restart edge of at least one round
+   * - ``top_review_phy_repeat``, ``top_review_phy_drop``
+     - 700 reads of 1 to 8 beats, and in mid-frame one PHY repeats one flit (its delay
+       grows by one cycle) or drops one (a delay of one cycle set earlier is taken back)
+     - every read at latency 31 in every channel, nothing excluded. After a full report
+       rotation the receiving channel reports on that link at least one and at most a
+       frame of CRC errors, and no missing flit after a repeat or exactly one after a
+       drop. No channel reports a symbol error or any other link error
+   * - ``top_review_skew_silent``, ``top_review_skew_two_faced``
+     - channel 3 silent or two-faced (its three links delayed by 3, 0 and 6 cycles),
+       every pair of recovered-clock phases 0, 0.5 and 0.95 of a cycle on the two
+       directions between channels 0 and 1, and for each pair each of the eight sign
+       combinations of ±100 ppm on channels 0 to 2
+     - edge spread of channels 0 to 2 at most 3 cycles over six frames of every
+       combination, after two frames to settle
+   * - ``top_review_skew_silent_4096``
+     - the silent case at ``FrameCycles`` = 4096 with phases 0 and 0.95 only
+     - as above over four frames of every sign combination
+
+We ran these tests with ``dv/scripts/ldr_top_tests.py --only``, the runner of ``make
+test-top``, on release 1.0 and on a merge of the four fixes.
+
+* Release 1.0 fails every test except the skew tests, as expected without the fixes. In
+  the storm test the share checker flags the withdrawn write (``a_write_held``).
+* On the merge every test passes except ``top_review_join_policy``, which is in the
+  known-failure list. The storm test reached a refusing queue (6 entries) at one of its
+  three restarts. The slip tests counted 253 CRC errors after a repeat, and 140 CRC
+  errors and one missing flit after a drop.
+* The largest edge spread on the merge was 1.30 cycles at frame 512
+  (``top_review_skew_silent``) and 1.64 cycles at frame 4096
+  (``top_review_skew_silent_4096``), against 2.81 cycles for release 1.0 at 4096.
+* Every read of these tests had a first-beat latency of 31.
+
 Running
 -------
 
