@@ -10,27 +10,28 @@ import subprocess
 import sys
 import time
 
-# name, frame length of the build, seed, wall-clock limit in seconds
+# name, build folder, seed, wall-clock limit in seconds, and the test the binary runs
+# when the name is not the test's own
 TESTS = [
-    ("top_rw_basic", 512, 1, 900),
-    ("top_fresh_byte_write", 512, 2, 900),
-    ("top_rw_random", 512, 3, 900),
-    ("top_order", 512, 4, 900),
-    ("top_illegal_bursts", 512, 5, 900),
-    ("top_burst_split", 512, 6, 900),
-    ("top_fault_crc", 512, 7, 900),
-    ("top_fault_two_faced_share", 512, 8, 900),
-    ("top_fault_share", 512, 9, 900),
-    ("top_fault_skew_share", 512, 10, 900),
-    ("top_rx_reset", 512, 11, 900),
-    ("top_core_reset", 512, 12, 900),
-    ("top_sync_clean", 512, 13, 900),
-    ("top_sync_silent", 512, 14, 900),
-    ("top_sync_two_faced", 512, 15, 900),
-    ("top_skew_two_faced", 512, 16, 900),
-    ("top_skew_early_late", 512, 17, 900),
-    ("top_throughput", 512, 18, 900),
-    ("top_throughput_full", 4096, 19, 900),
+    ("top_rw_basic", "frame512", 1, 900, None),
+    ("top_fresh_byte_write", "frame512", 2, 900, None),
+    ("top_rw_random", "frame512", 3, 900, None),
+    ("top_order", "frame512", 4, 900, None),
+    ("top_illegal_bursts", "frame512", 5, 900, None),
+    ("top_burst_split", "frame512", 6, 900, None),
+    ("top_fault_crc", "frame512", 7, 900, None),
+    ("top_fault_two_faced_share", "frame512", 8, 900, None),
+    ("top_fault_share", "frame512", 9, 900, None),
+    ("top_fault_skew_share", "frame512", 10, 900, None),
+    ("top_rx_reset", "frame512", 11, 900, None),
+    ("top_core_reset", "frame512", 12, 900, None),
+    ("top_sync_clean", "frame512", 13, 900, None),
+    ("top_sync_silent", "frame512", 14, 900, None),
+    ("top_sync_two_faced", "frame512", 15, 900, None),
+    ("top_skew_two_faced", "frame512", 16, 900, None),
+    ("top_skew_early_late", "frame512", 17, 900, None),
+    ("top_throughput", "frame512", 18, 900, None),
+    ("top_throughput_full", "frame4096", 19, 900, "top_throughput"),
 ]
 
 SIM_ARGS = ["+verilator+rand+reset+2"]
@@ -55,7 +56,11 @@ SECONDS = {"top_uncorr_rebuild": 86, "top_rejoin_cycle": 51, "top_reint_scrub": 
 
 
 def load_lists(folder):
-    """Further tests from dv/top/tests_*.lst, one 'name frame seed limit' line each."""
+    """Further tests from dv/top/tests_*.lst, one 'name build seed limit [test]' line each.
+
+    The build is a folder under the build directory, or a bare frame length for the
+    one-group build of that length.
+    """
     tests = []
     for path in sorted(glob.glob(os.path.join(folder, "tests_*.lst"))):
         with open(path, encoding="utf-8") as handle:
@@ -63,9 +68,11 @@ def load_lists(folder):
                 fields = line.split("#", 1)[0].split()
                 if not fields:
                     continue
-                if len(fields) != 4:
+                if len(fields) not in (4, 5):
                     raise SystemExit(f"{path}: cannot parse '{line.strip()}'")
-                tests.append((fields[0], int(fields[1]), int(fields[2]), int(fields[3])))
+                build = f"frame{fields[1]}" if fields[1].isdigit() else fields[1]
+                test = fields[4] if len(fields) == 5 else None
+                tests.append((fields[0], build, int(fields[2]), int(fields[3]), test))
     return tests
 
 
@@ -93,9 +100,9 @@ def load_known(path):
     return known
 
 
-def run_one(build, name, frame, seed, limit):
-    binary = os.path.join(build, f"frame{frame}", "ldr_tb_top")
-    test = "top_throughput" if name == "top_throughput_full" else name
+def run_one(build, name, folder, seed, limit, test):
+    binary = os.path.join(build, folder, "ldr_tb_top")
+    test = test or name
     log_path = os.path.join(build, "logs", f"{name}.log")
     coverage = os.path.join(build, "logs", f"{name}.dat")
     args = [binary, f"+test={test}", f"+seed={seed}", f"+verilator+seed+{seed}",
@@ -123,7 +130,7 @@ def run_one(build, name, frame, seed, limit):
     if not passed:
         errors = [line for line in output.splitlines() if "ERROR" in line or "Fatal" in line or "time-out" in line]
         reason = errors[0].strip() if errors else f"exit code {code}"
-    return name, frame, passed, reason, metrics, time.time() - start
+    return name, folder, passed, reason, metrics, time.time() - start
 
 
 def main():
@@ -132,12 +139,14 @@ def main():
     parser.add_argument("--known", required=True)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--builds", nargs="*", help="run only the tests of these build folders")
     options = parser.parse_args()
 
     TESTS.extend(load_lists(os.path.dirname(os.path.abspath(options.known))))
     os.makedirs(os.path.join(options.build, "logs"), exist_ok=True)
     known = load_known(options.known)
-    selected = [t for t in TESTS if not options.only or t[0] in options.only]
+    selected = [t for t in TESTS if (not options.only or t[0] in options.only) and
+                (not options.builds or t[1] in options.builds)]
     for name in known:
         if name not in [t[0] for t in TESTS]:
             print(f"known-failure list names no test {name}")
@@ -183,9 +192,9 @@ def main():
               f"{latency_n:.0f} reads, largest per-test variance {variance:.6f} (target 31, variance 0)")
     else:
         print("  first-beat latency: not measured")
-    for name, frame, _, _, metrics, _ in results:
+    for name, folder, _, _, metrics, _ in results:
         if "throughput" in metrics:
-            print(f"  throughput ({name}, frame {frame}): {100 * metrics['throughput']:.2f}% of active cycles "
+            print(f"  throughput ({name}, {folder}): {100 * metrics['throughput']:.2f}% of active cycles "
                   f"over {metrics.get('throughput_frames', 0):.0f} frames, schedule allows "
                   f"{100 * metrics.get('throughput_schedule', 0):.2f}% (target 97% at frame 4096)")
     spreads = [(r[0], r[4]["edge_spread"]) for r in results if "edge_spread" in r[4]]

@@ -5,6 +5,7 @@ module ldr_tb_axi_bfm
   import ldr_tb_pkg::*;
 #(
     parameter int unsigned Chan = 0,
+    parameter int unsigned Group = 0,
     parameter int unsigned FrameCycles = 512
 ) (
     input logic clk_i,
@@ -77,7 +78,6 @@ module ldr_tb_axi_bfm
   longint slot0_cc;
   longint last_marker_cc;
   bit slot_known;
-  longint next_free_cc;
   longint frame_r_beats;
   int rst_low_cycles;
   bit was_running;
@@ -112,17 +112,24 @@ module ldr_tb_axi_bfm
   endfunction
 
   function automatic bit outstanding_done();
-    return ar_index == ar_stream.size() && aw_index == aw_stream.size() && w_index == aw_stream.size() &&
-        rd_queue.size() == 0 && b_queue.size() == 0;
+    return ar_index == ar_count(Chan, Group) && aw_index == aw_count(Chan, Group) &&
+        w_index == aw_count(Chan, Group) && rd_queue.size() == 0 && b_queue.size() == 0;
   endfunction
 
+  // Checks of a channel that is meant to misbehave are dropped.
+  function automatic void bfm_fail(input string msg);
+    if (!unchecked[Chan]) fail(Group == 0 ? msg : $sformatf("group %0d: %s", Group, msg));
+  endfunction
+
+  // Every group of one channel writes into one model of the word values.
   initial begin
-    model = new(Chan);
-    models[Chan] = model;
+    if (models[Chan] == null) models[Chan] = new(Chan);
+    model = models[Chan];
   end
 
   // SEQUENCER
   always @(posedge clk_i) begin
+    group_done[Chan][Group] = outstanding_done();
     if (probe_ar) begin
       probe_cycles++;
       if ((arvalid_o && arready_i) || (wvalid_o && wready_i)) probe_accepts++;
@@ -131,10 +138,10 @@ module ldr_tb_axi_bfm
       rst_low_cycles++;
       // from the first cycle of a reset in operation, from the second at power-up
       if (!cluster_rst_i && (was_running || rst_low_cycles > 1)) begin
-        fail($sformatf("ch%0d cluster_rst_o low in cycle %0d of a core reset", Chan, rst_low_cycles));
+        bfm_fail($sformatf("ch%0d cluster_rst_o low in cycle %0d of a core reset", Chan, rst_low_cycles));
       end
       if (rst_low_cycles > 1 && (arready_i || awready_i || wready_i || rvalid_i || bvalid_i)) begin
-        fail($sformatf("ch%0d AXI port ready or valid while the core is in reset", Chan));
+        bfm_fail($sformatf("ch%0d AXI port ready or valid while the core is in reset", Chan));
       end
     end else begin
       rst_low_cycles = 0;
@@ -205,23 +212,25 @@ module ldr_tb_axi_bfm
     b_queue = {};
     r_pending = 1'b0;
     b_pending = 1'b0;
-    next_free_cc = 0;
+    next_free_cc[Chan] = 0;
+    resume_cc[Chan] = cc;
     last_r_hs_cc = -1000;
     if (w_beat != 0) w_index++;
     w_beat = 0;
     if (aw_index < w_index) aw_index = w_index;
     skipped = 0;
-    while (ar_index < ar_stream.size() && ar_stream[ar_index].issue_cc < cc) begin
+    while (ar_index < ar_count(Chan, Group) && ar_at(Chan, Group, ar_index).issue_cc < cc) begin
       ar_index++;
       skipped++;
     end
-    while (aw_index < aw_stream.size() && aw_stream[aw_index].issue_cc < cc) begin
+    while (aw_index < aw_count(Chan, Group) && aw_at(Chan, Group, aw_index).issue_cc < cc) begin
       aw_index++;
       skipped++;
     end
     w_index = aw_index;
     hit("AXI resumed after a hold");
-    $display("%t ch%0d cluster running again at cc %0d, %0d requests skipped", $realtime, Chan, cc, skipped);
+    $display("%t ch%0d group %0d cluster running again at cc %0d, %0d requests skipped", $realtime, Chan, Group, cc,
+             skipped);
   endtask
 
   // HANDSHAKES OF THE CLUSTER CYCLE THAT ENDED
@@ -229,7 +238,7 @@ module ldr_tb_axi_bfm
     // slot map from the marker on link 0
     if (is_ctrl(tx_flit_i) && tx_flit_i[FlitW-1-:4] == CtrlMarker) begin
       if (slot_known && cc - MarkerFlitDelay - slot0_cc != SlotsPerFrame) begin
-        fail($sformatf("ch%0d frame of %0d cluster cycles, expected %0d", Chan,
+        bfm_fail($sformatf("ch%0d frame of %0d cluster cycles, expected %0d", Chan,
                        cc - MarkerFlitDelay - slot0_cc, SlotsPerFrame));
       end
       if (slot_known) frame_beats.push_back(frame_r_beats);
@@ -246,32 +255,32 @@ module ldr_tb_axi_bfm
       rd_entry_t entry;
       foreach (rd_queue[i]) begin
         if (rd_queue[i].cmd.illegal) begin
-          fail($sformatf("ch%0d AR handshake at cc %0d while an error burst (%s) is still answering", Chan,
+          bfm_fail($sformatf("ch%0d AR handshake at cc %0d while an error burst (%s) is still answering", Chan,
                          cc, rd_queue[i].cmd.tag));
         end
       end
-      entry.cmd = ar_stream[ar_index];
+      entry.cmd = ar_at(Chan, Group, ar_index);
       entry.ar_cc = cc;
       entry.beat = 0;
       plan_beats(entry);
       rd_queue.push_back(entry);
-      hs_log[Chan].push_back('{cc: cc, kind: HsAr});
+      log_handshake(HsAr);
       ar_index++;
       ar_total++;
     end
 
     // AW
     if (awvalid_o && awready_i) begin
-      hs_log[Chan].push_back('{cc: cc, kind: HsAw});
-      b_queue.push_back(aw_stream[aw_index]);
+      log_handshake(HsAw);
+      b_queue.push_back(aw_at(Chan, Group, aw_index));
       aw_index++;
     end
 
     // W
     if (wvalid_o && wready_i) begin
       ldr_tb_aw_cmd cmd;
-      cmd = aw_stream[w_index];
-      hs_log[Chan].push_back('{cc: cc, kind: HsW});
+      cmd = aw_at(Chan, Group, w_index);
+      log_handshake(HsW);
       model.write_beat(cmd, w_beat, cc);
       if (w_beat == int'(cmd.len)) begin
         w_index++;
@@ -288,7 +297,7 @@ module ldr_tb_axi_bfm
         r_present_cc = cc;
         r_held = {rid_i, rdata_i, rresp_i, rlast_i};
       end else if (r_held != {rid_i, rdata_i, rresp_i, rlast_i}) begin
-        fail($sformatf("ch%0d R payload changed while RVALID waited", Chan));
+        bfm_fail($sformatf("ch%0d R payload changed while RVALID waited", Chan));
       end
       if (rready_o) begin
         check_r_beat();
@@ -300,14 +309,14 @@ module ldr_tb_axi_bfm
         hit("R backpressure");
       end
     end else if (r_pending) begin
-      fail($sformatf("ch%0d RVALID dropped without a handshake", Chan));
+      bfm_fail($sformatf("ch%0d RVALID dropped without a handshake", Chan));
       r_pending = 1'b0;
     end
 
     // B
     if (bvalid_i) begin
       if (b_queue.size() == 0) begin
-        fail($sformatf("ch%0d B response with no write outstanding", Chan));
+        bfm_fail($sformatf("ch%0d B response with no write outstanding", Chan));
       end else begin
         model.b_seen(b_queue[0], cc);
       end
@@ -315,7 +324,7 @@ module ldr_tb_axi_bfm
         b_pending = 1'b1;
         b_held = {bid_i, bresp_i};
       end else if (b_held != {bid_i, bresp_i}) begin
-        fail($sformatf("ch%0d B payload changed while BVALID waited", Chan));
+        bfm_fail($sformatf("ch%0d B payload changed while BVALID waited", Chan));
       end
       if (bready_o) begin
         check_b();
@@ -324,10 +333,15 @@ module ldr_tb_axi_bfm
         hit("B backpressure");
       end
     end else if (b_pending) begin
-      fail($sformatf("ch%0d BVALID dropped without a handshake", Chan));
+      bfm_fail($sformatf("ch%0d BVALID dropped without a handshake", Chan));
       b_pending = 1'b0;
     end
   endtask
+
+  function automatic void log_handshake(input hs_kind_e kind);
+    if (Group == 0) hs_log[Chan].push_back('{cc: cc, kind: kind});
+    else group_hs_log[Group][Chan].push_back('{cc: cc, kind: kind});
+  endfunction
 
   // Beats take processor transmit slots in order from A + 5, and each appears on R 26
   // slots after its transmit slot. This plan is only checked in tests that ask for it.
@@ -338,11 +352,11 @@ module ldr_tb_axi_bfm
     if (!strict_beats || !slot_known || entry.cmd.illegal) return;
     tx = entry.ar_cc + ArToTx;
     if (!is_proc_slot(slot_of(tx), FrameCycles)) begin
-      fail($sformatf("ch%0d AR at cc %0d accepted for transmit slot %0d, which is no processor slot",
+      bfm_fail($sformatf("ch%0d AR at cc %0d accepted for transmit slot %0d, which is no processor slot",
                      Chan, entry.ar_cc, slot_of(tx)));
     end
-    if (tx < next_free_cc) begin
-      fail($sformatf("ch%0d AR at cc %0d accepted for a taken transmit slot", Chan, entry.ar_cc));
+    if (tx < next_free_cc[Chan]) begin
+      bfm_fail($sformatf("ch%0d AR at cc %0d accepted for a taken transmit slot", Chan, entry.ar_cc));
     end
     entry.expect_cc = {};
     for (int i = 0; i <= int'(entry.cmd.len); i++) begin
@@ -352,25 +366,34 @@ module ldr_tb_axi_bfm
       entry.expect_cc.push_back(tx + TxToRvalid);
       tx++;
     end
-    next_free_cc = tx;
+    next_free_cc[Chan] = tx;
   endtask
+
+  function automatic void note_group_latency(input int latency);
+    if (unchecked[Chan]) return;
+    note_latency(latency);
+    group_latency_count[Group]++;
+    if (latency < group_latency_min[Group]) group_latency_min[Group] = latency;
+    if (latency > group_latency_max[Group]) group_latency_max[Group] = latency;
+  endfunction
 
   task automatic check_r_beat();
     longint word;
     longint expected;
     string allowed;
     if (rd_queue.size() == 0) begin
-      fail($sformatf("ch%0d R beat with no read outstanding", Chan));
+      bfm_fail($sformatf("ch%0d R beat with no read outstanding", Chan));
       return;
     end
-    r_log[Chan].push_back('{cc: cc, id: rid_i, data: rdata_i, resp: rresp_i, last: rlast_i});
+    if (Group == 0) r_log[Chan].push_back('{cc: cc, id: rid_i, data: rdata_i, resp: rresp_i, last: rlast_i});
+    else group_r_log[Group][Chan].push_back('{cc: cc, id: rid_i, data: rdata_i, resp: rresp_i, last: rlast_i});
     beats_checked++;
 
     if (rid_i != rd_queue[0].cmd.id) begin
-      fail($sformatf("ch%0d RID %0h, expected %0h", Chan, rid_i, rd_queue[0].cmd.id));
+      bfm_fail($sformatf("ch%0d RID %0h, expected %0h", Chan, rid_i, rd_queue[0].cmd.id));
     end
     if (rlast_i != (rd_queue[0].beat == int'(rd_queue[0].cmd.len))) begin
-      fail($sformatf("ch%0d RLAST %0b on beat %0d of %0d", Chan, rlast_i, rd_queue[0].beat,
+      bfm_fail($sformatf("ch%0d RLAST %0b on beat %0d of %0d", Chan, rlast_i, rd_queue[0].beat,
                      rd_queue[0].cmd.len + 1));
     end
 
@@ -382,29 +405,29 @@ module ldr_tb_axi_bfm
         if (rd_queue[0].beat == 0) hit("first beat behind R backpressure");
       end
       if (r_present_cc != expected) begin
-        fail($sformatf("ch%0d %s beat %0d of read at cc %0d (%s) appeared at cc %0d, expected %0d",
+        bfm_fail($sformatf("ch%0d %s beat %0d of read at cc %0d (%s) appeared at cc %0d, expected %0d",
                        Chan, rd_queue[0].beat == 0 ? "first" : "later", rd_queue[0].beat,
                        rd_queue[0].ar_cc, rd_queue[0].cmd.tag, r_present_cc, expected));
       end
       if (rd_queue[0].beat == 0 && last_r_hs_cc + 1 <= rd_queue[0].ar_cc + ReadLatencySlots) begin
-        note_latency(int'(r_present_cc - rd_queue[0].ar_cc));
+        note_group_latency(int'(r_present_cc - rd_queue[0].ar_cc));
       end
     end
 
     // data
     if (rd_queue[0].cmd.illegal) begin
       if (rresp_i != RespSlverr || rdata_i != '0) begin
-        fail($sformatf("ch%0d illegal read (%s) beat %0d gave resp %0d data %016h, expected SLVERR and zero",
+        bfm_fail($sformatf("ch%0d illegal read (%s) beat %0d gave resp %0d data %016h, expected SLVERR and zero",
                        Chan, rd_queue[0].cmd.tag, rd_queue[0].beat, rresp_i, rdata_i));
       end
       hit("illegal read beat");
     end else begin
       word = beat_addr(rd_queue[0].cmd.addr, rd_queue[0].cmd.size, rd_queue[0].beat) >> 3;
       if (rresp_i != RespOkay) begin
-        fail($sformatf("ch%0d read (%s) of word %0h at cc %0d answered resp %0d", Chan,
+        bfm_fail($sformatf("ch%0d read (%s) of word %0h at cc %0d answered resp %0d", Chan,
                        rd_queue[0].cmd.tag, word, cc, rresp_i));
       end else if (!model.read_ok(word, rd_queue[0].ar_cc, r_present_cc, rdata_i, allowed)) begin
-        fail($sformatf("ch%0d read (%s) of word %0h at cc %0d returned %016h, allowed%s", Chan,
+        bfm_fail($sformatf("ch%0d read (%s) of word %0h at cc %0d returned %016h, allowed%s", Chan,
                        rd_queue[0].cmd.tag, word, cc, rdata_i, allowed));
       end
     end
@@ -418,17 +441,18 @@ module ldr_tb_axi_bfm
 
   task automatic check_b();
     ldr_tb_aw_cmd cmd;
-    b_log[Chan].push_back('{cc: cc, id: bid_i, resp: bresp_i});
+    if (Group == 0) b_log[Chan].push_back('{cc: cc, id: bid_i, resp: bresp_i});
+    else group_b_log[Group][Chan].push_back('{cc: cc, id: bid_i, resp: bresp_i});
     b_checked++;
     if (b_queue.size() == 0) return;
     cmd = b_queue.pop_front();
     b_total++;
     if (w_index <= aw_index - 1 - b_queue.size()) begin
-      fail($sformatf("ch%0d B response for %s before its last W beat", Chan, cmd.tag));
+      bfm_fail($sformatf("ch%0d B response for %s before its last W beat", Chan, cmd.tag));
     end
-    if (bid_i != cmd.id) fail($sformatf("ch%0d BID %0h, expected %0h", Chan, bid_i, cmd.id));
+    if (bid_i != cmd.id) bfm_fail($sformatf("ch%0d BID %0h, expected %0h", Chan, bid_i, cmd.id));
     if (bresp_i != (cmd.illegal ? RespSlverr : RespOkay)) begin
-      fail($sformatf("ch%0d B response %0d for %s write, expected %0d", Chan, bresp_i, cmd.tag,
+      bfm_fail($sformatf("ch%0d B response %0d for %s write, expected %0d", Chan, bresp_i, cmd.tag,
                      cmd.illegal ? RespSlverr : RespOkay));
     end
   endtask
@@ -436,9 +460,9 @@ module ldr_tb_axi_bfm
   // OUTPUTS FOR THE NEXT CLUSTER CYCLE
   task automatic drive_cycle();
     if (!arvalid_o || arready_i) begin
-      if (ar_index < ar_stream.size() && ar_stream[ar_index].issue_cc <= cc) begin
+      if (ar_index < ar_count(Chan, Group) && ar_at(Chan, Group, ar_index).issue_cc <= cc) begin
         ldr_tb_ar_cmd cmd;
-        cmd = ar_stream[ar_index];
+        cmd = ar_at(Chan, Group, ar_index);
         arvalid_o <= 1'b1;
         arid_o <= cmd.id;
         araddr_o <= cmd.addr;
@@ -451,9 +475,9 @@ module ldr_tb_axi_bfm
     end
 
     if (!awvalid_o || awready_i) begin
-      if (aw_index < aw_stream.size() && aw_stream[aw_index].issue_cc <= cc) begin
+      if (aw_index < aw_count(Chan, Group) && aw_at(Chan, Group, aw_index).issue_cc <= cc) begin
         ldr_tb_aw_cmd cmd;
-        cmd = aw_stream[aw_index];
+        cmd = aw_at(Chan, Group, aw_index);
         awvalid_o <= 1'b1;
         awid_o <= cmd.id;
         awaddr_o <= cmd.addr;
@@ -467,10 +491,10 @@ module ldr_tb_axi_bfm
 
     // W beats of a burst may start in the cycle its AW is first offered
     if (!wvalid_o || wready_i) begin
-      if (w_index < aw_stream.size() && aw_stream[w_index].issue_cc <= cc &&
-          cycle_hash(cc, ready_salt + 1) >= wvalid_gap_pct) begin
+      if (w_index < aw_count(Chan, Group) && aw_at(Chan, Group, w_index).issue_cc <= cc &&
+          cycle_hash(cc, ready_salt + 16 * Group + 1) >= wvalid_gap_pct) begin
         ldr_tb_aw_cmd cmd;
-        cmd = aw_stream[w_index];
+        cmd = aw_at(Chan, Group, w_index);
         wvalid_o <= 1'b1;
         wdata_o <= cmd.data[w_beat];
         wstrb_o <= cmd.strb[w_beat];
@@ -480,8 +504,8 @@ module ldr_tb_axi_bfm
       end
     end
 
-    rready_o <= cycle_hash(cc, ready_salt) >= rready_busy_pct;
-    bready_o <= cycle_hash(cc, ready_salt + 2) >= bready_busy_pct;
+    rready_o <= !rready_low[Group] && cycle_hash(cc, ready_salt + 16 * Group) >= rready_busy_pct;
+    bready_o <= cycle_hash(cc, ready_salt + 16 * Group + 2) >= bready_busy_pct;
   endtask
 
   initial begin
@@ -500,7 +524,7 @@ module ldr_tb_axi_bfm
     b_pending = 1'b0;
     last_r_hs_cc = -1000;
     slot_known = 1'b0;
-    next_free_cc = 0;
+    next_free_cc[Chan] = 0;
     frame_r_beats = 0;
     rst_low_cycles = 0;
     was_running = 1'b0;

@@ -8,6 +8,7 @@ package ldr_tb_pkg;
   localparam realtime NominalPeriod = 1.0e6 / 480.0;  // ps
   localparam int unsigned ReadLatencySlots = 31;
   localparam longint NoCycle = 64'h7fff_ffff_ffff_ffff;
+  localparam int unsigned TbMaxGroups = 3;
 
   typedef enum int {
     HsAr,
@@ -136,6 +137,7 @@ package ldr_tb_pkg;
     logic [1:0] burst;
     bit illegal;
     string tag;
+    int group;
   endclass
 
   class ldr_tb_aw_cmd;
@@ -149,6 +151,7 @@ package ldr_tb_pkg;
     logic [7:0] strb[];
     bit illegal;
     string tag;
+    int group;
   endclass
 
   // One request stream, replayed into every channel by cluster cycle.
@@ -159,6 +162,50 @@ package ldr_tb_pkg;
   int unsigned wvalid_gap_pct = 0;
   int unsigned ready_salt = 1;
   bit strict_beats = 1'b0;  // check every beat against the slot plan
+
+  // PROCESSING GROUPS
+  // Group 0 replays ar_stream and aw_stream, the other groups their own streams. One
+  // channel's copy of one group can be given a stream of its own, as a faulty channel
+  // that issues different requests.
+  int unsigned tb_groups = 1;  // Groups of the build
+  ldr_tb_ar_cmd group_ar_stream[TbMaxGroups][$];
+  ldr_tb_aw_cmd group_aw_stream[TbMaxGroups][$];
+  ldr_tb_ar_cmd odd_ar_stream[$];
+  ldr_tb_aw_cmd odd_aw_stream[$];
+  int odd_chan = -1;
+  int odd_group = -1;
+  bit [NumChannels-1:0] unchecked = '0;  // channels whose AXI responses are not checked
+  bit rready_low[TbMaxGroups] = '{default: 1'b0};  // hold the group's RREADY low
+  bit group_done[NumChannels][TbMaxGroups];  // BFM has nothing outstanding
+  longint resume_cc[NumChannels];  // first cluster cycle after the last hold
+  longint next_free_cc[NumChannels];  // first transmit slot not promised to a burst
+  int group_latency_min[TbMaxGroups] = '{default: 1 << 30};
+  int group_latency_max[TbMaxGroups] = '{default: -1};
+  longint group_latency_count[TbMaxGroups] = '{default: 0};
+
+  function automatic bit odd_copy(input int chan, input int group);
+    return chan == odd_chan && group == odd_group;
+  endfunction
+
+  function automatic int ar_count(input int chan, input int group);
+    if (odd_copy(chan, group)) return odd_ar_stream.size();
+    return group == 0 ? ar_stream.size() : group_ar_stream[group].size();
+  endfunction
+
+  function automatic ldr_tb_ar_cmd ar_at(input int chan, input int group, input int index);
+    if (odd_copy(chan, group)) return odd_ar_stream[index];
+    return group == 0 ? ar_stream[index] : group_ar_stream[group][index];
+  endfunction
+
+  function automatic int aw_count(input int chan, input int group);
+    if (odd_copy(chan, group)) return odd_aw_stream.size();
+    return group == 0 ? aw_stream.size() : group_aw_stream[group].size();
+  endfunction
+
+  function automatic ldr_tb_aw_cmd aw_at(input int chan, input int group, input int index);
+    if (odd_copy(chan, group)) return odd_aw_stream[index];
+    return group == 0 ? aw_stream[index] : group_aw_stream[group][index];
+  endfunction
 
   // The last byte is counted from the start aligned to the transfer size, as for any
   // INCR burst with an unaligned first beat.
@@ -194,7 +241,7 @@ package ldr_tb_pkg;
   function automatic ldr_tb_ar_cmd push_read(input longint issue_cc, input logic [TbIdW-1:0] id,
                                              input logic [AxiAddrW-1:0] addr, input int beats,
                                              input logic [1:0] burst = BurstIncr,
-                                             input string tag = "");
+                                             input string tag = "", input int group = 0);
     ldr_tb_ar_cmd cmd;
     cmd = new();
     cmd.issue_cc = issue_cc;
@@ -205,14 +252,16 @@ package ldr_tb_pkg;
     cmd.burst = burst;
     cmd.illegal = burst_illegal(addr, cmd.len, cmd.size, burst);
     cmd.tag = tag;
-    ar_stream.push_back(cmd);
+    cmd.group = group;
+    if (group == 0) ar_stream.push_back(cmd);
+    else group_ar_stream[group].push_back(cmd);
     return cmd;
   endfunction
 
   function automatic ldr_tb_aw_cmd push_write(input longint issue_cc, input logic [TbIdW-1:0] id,
                                               input logic [AxiAddrW-1:0] addr, input int beats,
                                               input logic [1:0] burst = BurstIncr,
-                                              input string tag = "");
+                                              input string tag = "", input int group = 0);
     ldr_tb_aw_cmd cmd;
     cmd = new();
     cmd.issue_cc = issue_cc;
@@ -223,13 +272,15 @@ package ldr_tb_pkg;
     cmd.burst = burst;
     cmd.illegal = burst_illegal(addr, cmd.len, cmd.size, burst);
     cmd.tag = tag;
+    cmd.group = group;
     cmd.data = new[beats];
     cmd.strb = new[beats];
     for (int i = 0; i < beats; i++) begin
       cmd.data[i] = rng_word();
       cmd.strb[i] = 8'hff;
     end
-    aw_stream.push_back(cmd);
+    if (group == 0) aw_stream.push_back(cmd);
+    else group_aw_stream[group].push_back(cmd);
     return cmd;
   endfunction
 
@@ -266,6 +317,9 @@ package ldr_tb_pkg;
   b_rec_t b_log[NumChannels][$];
   hs_rec_t hs_log[NumChannels][$];
   mark_rec_t mark_log[NumChannels][$];
+  r_rec_t group_r_log[TbMaxGroups][NumChannels][$];  // groups 1 and 2, group 0 in r_log
+  b_rec_t group_b_log[TbMaxGroups][NumChannels][$];
+  hs_rec_t group_hs_log[TbMaxGroups][NumChannels][$];
 
   // live channel set for the lockstep checks, and the channels whose cluster must run
   bit [NumChannels-1:0] compared = 4'hf;
@@ -309,8 +363,17 @@ package ldr_tb_pkg;
   // Every write of a word makes a new version, in AXI order. A read beat may return any
   // version from the newest one whose B was sent before the AR handshake up to the
   // newest one whose W beat was accepted before the beat appeared.
+  //
+  // With several groups the order of two groups' writes to one word is fixed by the
+  // arbiter, so each version also keeps its own bytes. A write of one group precedes a
+  // write of another group only when its B was sent before the other's last W beat into
+  // the word, and a read may return the word after any set of writes that is closed under
+  // that order, holds every write whose B came before the AR handshake and no write whose
+  // W beat came after the beat, applied in an order that keeps the precedences.
   class ldr_tb_version;
     logic [63:0] value;
+    logic [63:0] data;  // bytes of this write alone
+    logic [7:0] strb;
     longint w_cc;
     ldr_tb_aw_cmd source;
   endclass
@@ -329,6 +392,8 @@ package ldr_tb_pkg;
       if (history.exists(word)) return;
       initial_version = new();
       initial_version.value = '0;
+      initial_version.data = '0;
+      initial_version.strb = 8'hff;
       initial_version.w_cc = -1;
       initial_version.source = null;
       history[word].push_back(initial_version);
@@ -343,8 +408,15 @@ package ldr_tb_pkg;
       ensure(word);
       previous = history[word][$];
 
-      // beats of one burst in one word are merged into one write
+      // another group's write may lie between two beats of a burst into one word
+      if (tb_groups > 1) begin
+        for (int v = history[word].size() - 1; v >= 1 && v >= history[word].size() - 8; v--) begin
+          if (history[word][v].source == cmd) previous = history[word][v];
+        end
+      end
       if (previous.source == cmd) begin
+        for (int b = 0; b < 8; b++) if (cmd.strb[beat][b]) previous.data[8*b+:8] = cmd.data[beat][8*b+:8];
+        previous.strb |= cmd.strb[beat];
         for (int b = 0; b < 8; b++) if (cmd.strb[beat][b]) previous.value[8*b+:8] = cmd.data[beat][8*b+:8];
         previous.w_cc = cc;
         return;
@@ -352,6 +424,8 @@ package ldr_tb_pkg;
       next = new();
       next.source = cmd;
       next.w_cc = cc;
+      next.data = cmd.data[beat];
+      next.strb = cmd.strb[beat];
       for (int b = 0; b < 8; b++) begin
         next.value[8*b+:8] = cmd.strb[beat][b] ? cmd.data[beat][8*b+:8] : previous.value[8*b+:8];
       end
@@ -367,6 +441,7 @@ package ldr_tb_pkg;
       int low;
       int high;
       ensure(word);
+      if (tb_groups > 1) return read_ok_groups(word, ar_cc, beat_cc, data, allowed);
       low  = 0;
       high = 0;
       for (int v = 1; v < history[word].size(); v++) begin
@@ -382,6 +457,102 @@ package ldr_tb_pkg;
         if (history[word][v].value == data) return 1'b1;
       end
       return 1'b0;
+    endfunction
+
+    // Version a precedes version b, a being the earlier one in this channel's W order
+    // when earlier is set.
+    function automatic bit precedes(input ldr_tb_version a, input ldr_tb_version b, input bit earlier);
+      if (a.source == null) return 1'b1;
+      if (b.source == null) return 1'b0;
+      if (a.source.group == b.source.group) return earlier;
+      return bvalid_cc.exists(a.source) && bvalid_cc[a.source] < b.w_cc;
+    endfunction
+
+    function automatic logic [63:0] apply(input logic [63:0] value, input ldr_tb_version version);
+      for (int b = 0; b < 8; b++) if (version.strb[b]) value[8*b+:8] = version.data[8*b+:8];
+      return value;
+    endfunction
+
+    function automatic bit read_ok_groups(input longint word, input longint ar_cc, input longint beat_cc,
+                                          input logic [63:0] data, output string allowed);
+      ldr_tb_version window[$];
+      longint unsigned pred[$];
+      longint unsigned must;
+      longint unsigned cannot;
+      longint unsigned full;
+      longint unsigned stack_set[$];
+      logic [63:0] stack_value[$];
+      bit visited[string];
+      bit values[logic [63:0]];
+      int base;
+      int n;
+      int states;
+      n = history[word].size();
+
+      // Start from the newest full write that was answered before the AR and is ordered
+      // against every other write of the word. Only direct precedences are checked, so a
+      // start may be missed but is never wrongly taken.
+      base = 0;
+      for (int b = n - 1; b >= 1 && base == 0; b--) begin
+        bit ordered;
+        ldr_tb_aw_cmd source;
+        source = history[word][b].source;
+        if (history[word][b].strb != 8'hff || !bvalid_cc.exists(source) || bvalid_cc[source] >= ar_cc) continue;
+        ordered = 1'b1;
+        for (int j = 0; j < n && ordered; j++) begin
+          if (j < b && !precedes(history[word][j], history[word][b], 1'b1)) ordered = 1'b0;
+          if (j > b && !precedes(history[word][b], history[word][j], 1'b1)) ordered = 1'b0;
+        end
+        if (ordered) base = b;
+      end
+      for (int v = base + 1; v < n; v++) window.push_back(history[word][v]);
+      if (window.size() > 40) begin
+        fail($sformatf("ch%0d model: %0d unordered writes of word %0h", chan, window.size(), word));
+        allowed = " (none)";
+        return 1'b0;
+      end
+
+      must = 0;
+      cannot = 0;
+      foreach (window[i]) begin
+        longint unsigned mask;
+        mask = 0;
+        foreach (window[k]) if (k != i && precedes(window[k], window[i], k < i)) mask |= longint'(1) << k;
+        pred.push_back(mask);
+        if (bvalid_cc.exists(window[i].source) && bvalid_cc[window[i].source] < ar_cc) must |= longint'(1) << i;
+        if (window[i].w_cc >= beat_cc) cannot |= longint'(1) << i;
+      end
+
+      full = (longint'(1) << window.size()) - 1;
+      stack_set.push_back(0);
+      stack_value.push_back(base == 0 ? history[word][0].value : history[word][base].data);
+      states = 0;
+      while (stack_set.size() != 0) begin
+        longint unsigned set;
+        logic [63:0] value;
+        string key;
+        set = stack_set.pop_back();
+        value = stack_value.pop_back();
+        key = $sformatf("%0h:%0h", set, value);
+        if (visited.exists(key)) continue;
+        visited[key] = 1'b1;
+        if (++states > 20000) begin
+          fail($sformatf("ch%0d model: too many orders of word %0h", chan, word));
+          break;
+        end
+        if ((must & ~set) == 0) values[value] = 1'b1;
+        foreach (window[i]) begin
+          longint unsigned bit_i;
+          bit_i = longint'(1) << i;
+          if ((set & bit_i) != 0 || (cannot & bit_i) != 0 || (pred[i] & ~set) != 0) continue;
+          stack_set.push_back(set | bit_i);
+          stack_value.push_back(apply(value, window[i]));
+        end
+      end
+      if (values.size() == 1 && must == full && window.size() > 0) hit("exact read");
+      allowed = "";
+      foreach (values[v]) allowed = {allowed, $sformatf(" %016h", v)};
+      return values.exists(data);
     endfunction
 
     function automatic logic [63:0] newest(input longint word);
@@ -468,6 +639,69 @@ package ldr_tb_pkg;
           if (hs_log[reference][i] != hs_log[c][i]) begin
             fail($sformatf("handshake %0d differs between channels %0d (cc %0d) and %0d (cc %0d)", i,
                            reference, hs_log[reference][i].cc, c, hs_log[c][i].cc));
+            break;
+          end
+        end
+      end
+    end
+    for (int g = 1; g < int'(tb_groups); g++) compare_group(g, reference, horizon);
+  endfunction
+
+  // R, B and request handshakes of one group beyond group 0, between the reference
+  // and every other compared channel.
+  function automatic void compare_group(input int g, input int reference, input longint horizon);
+    for (int c = 0; c < NumChannels; c++) begin
+      int n_ref;
+      int n_cmp;
+      if (!compared[c] || c == reference) continue;
+
+      n_ref = 0;
+      n_cmp = 0;
+      foreach (group_r_log[g][reference][i]) if (group_r_log[g][reference][i].cc < horizon) n_ref++;
+      foreach (group_r_log[g][c][i]) if (group_r_log[g][c][i].cc < horizon) n_cmp++;
+      if (n_ref != n_cmp) begin
+        fail($sformatf("group %0d: channels %0d and %0d gave %0d and %0d R beats", g, reference, c, n_ref, n_cmp));
+      end else begin
+        for (int i = 0; i < n_ref; i++) begin
+          if (group_r_log[g][reference][i] != group_r_log[g][c][i]) begin
+            fail($sformatf("group %0d R beat %0d differs: ch%0d cc %0d id %0h data %016h resp %0d, ch%0d cc %0d id %0h data %016h resp %0d",
+                           g, i, reference, group_r_log[g][reference][i].cc, group_r_log[g][reference][i].id,
+                           group_r_log[g][reference][i].data, group_r_log[g][reference][i].resp, c,
+                           group_r_log[g][c][i].cc, group_r_log[g][c][i].id, group_r_log[g][c][i].data,
+                           group_r_log[g][c][i].resp));
+            break;
+          end
+        end
+      end
+
+      n_ref = 0;
+      n_cmp = 0;
+      foreach (group_b_log[g][reference][i]) if (group_b_log[g][reference][i].cc < horizon) n_ref++;
+      foreach (group_b_log[g][c][i]) if (group_b_log[g][c][i].cc < horizon) n_cmp++;
+      if (n_ref != n_cmp) begin
+        fail($sformatf("group %0d: channels %0d and %0d gave %0d and %0d B responses", g, reference, c, n_ref, n_cmp));
+      end else begin
+        for (int i = 0; i < n_ref; i++) begin
+          if (group_b_log[g][reference][i] != group_b_log[g][c][i]) begin
+            fail($sformatf("group %0d B response %0d differs between channels %0d (cc %0d) and %0d (cc %0d)", g, i,
+                           reference, group_b_log[g][reference][i].cc, c, group_b_log[g][c][i].cc));
+            break;
+          end
+        end
+      end
+
+      n_ref = 0;
+      n_cmp = 0;
+      foreach (group_hs_log[g][reference][i]) if (group_hs_log[g][reference][i].cc < horizon) n_ref++;
+      foreach (group_hs_log[g][c][i]) if (group_hs_log[g][c][i].cc < horizon) n_cmp++;
+      if (n_ref != n_cmp) begin
+        fail($sformatf("group %0d: channels %0d and %0d took %0d and %0d request handshakes", g, reference, c, n_ref,
+                       n_cmp));
+      end else begin
+        for (int i = 0; i < n_ref; i++) begin
+          if (group_hs_log[g][reference][i] != group_hs_log[g][c][i]) begin
+            fail($sformatf("group %0d handshake %0d differs between channels %0d (cc %0d) and %0d (cc %0d)", g, i,
+                           reference, group_hs_log[g][reference][i].cc, c, group_hs_log[g][c][i].cc));
             break;
           end
         end

@@ -749,6 +749,7 @@ initial begin
       run_scx_test(test_name, found);
       if (!found) run_fault_test(test_name, found);
       if (!found) run_release_test(test_name, found);
+      if (!found) run_groups_test(test_name, found);
       if (!found) $fatal(1, "unknown test %s", test_name);
     end
   endcase

@@ -7,7 +7,8 @@ module ldr_tb_top
   import ldr_tb_fault_pkg::*;
 #(
     parameter int unsigned FrameCycles = 512,
-    parameter int unsigned WordsLog2 = 12
+    parameter int unsigned WordsLog2 = 12,
+    parameter int unsigned Groups = 1
 );
 
   localparam int unsigned PhyLatency = 12;
@@ -45,37 +46,42 @@ module ldr_tb_top
 
   initial for (int slot = 0; slot < int'(CmdSlots); slot++) cmd_keys[slot] = key_word(slot);
 
+  initial begin
+    if (Groups < 1 || Groups > TbMaxGroups) $fatal(1, "Groups = %0d, the testbench takes 1 to %0d", Groups, TbMaxGroups);
+    tb_groups = Groups;
+  end
+
   // CHANNELS
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_chan
-    logic [TbIdW-1:0] awid;
-    logic [AxiAddrW-1:0] awaddr;
-    logic [7:0] awlen;
-    logic [2:0] awsize;
-    logic [1:0] awburst;
-    logic awvalid;
-    logic awready;
-    logic [DataW-1:0] wdata;
-    logic [StrbW-1:0] wstrb;
-    logic wlast;
-    logic wvalid;
-    logic wready;
-    logic [TbIdW-1:0] bid;
-    logic [1:0] bresp;
-    logic bvalid;
-    logic bready;
-    logic [TbIdW-1:0] arid;
-    logic [AxiAddrW-1:0] araddr;
-    logic [7:0] arlen;
-    logic [2:0] arsize;
-    logic [1:0] arburst;
-    logic arvalid;
-    logic arready;
-    logic [TbIdW-1:0] rid;
-    logic [DataW-1:0] rdata;
-    logic [1:0] rresp;
-    logic rlast;
-    logic rvalid;
-    logic rready;
+    logic [Groups-1:0][TbIdW-1:0] awid;
+    logic [Groups-1:0][AxiAddrW-1:0] awaddr;
+    logic [Groups-1:0][7:0] awlen;
+    logic [Groups-1:0][2:0] awsize;
+    logic [Groups-1:0][1:0] awburst;
+    logic [Groups-1:0] awvalid;
+    logic [Groups-1:0] awready;
+    logic [Groups-1:0][DataW-1:0] wdata;
+    logic [Groups-1:0][StrbW-1:0] wstrb;
+    logic [Groups-1:0] wlast;
+    logic [Groups-1:0] wvalid;
+    logic [Groups-1:0] wready;
+    logic [Groups-1:0][TbIdW-1:0] bid;
+    logic [Groups-1:0][1:0] bresp;
+    logic [Groups-1:0] bvalid;
+    logic [Groups-1:0] bready;
+    logic [Groups-1:0][TbIdW-1:0] arid;
+    logic [Groups-1:0][AxiAddrW-1:0] araddr;
+    logic [Groups-1:0][7:0] arlen;
+    logic [Groups-1:0][2:0] arsize;
+    logic [Groups-1:0][1:0] arburst;
+    logic [Groups-1:0] arvalid;
+    logic [Groups-1:0] arready;
+    logic [Groups-1:0][TbIdW-1:0] rid;
+    logic [Groups-1:0][DataW-1:0] rdata;
+    logic [Groups-1:0][1:0] rresp;
+    logic [Groups-1:0] rlast;
+    logic [Groups-1:0] rvalid;
+    logic [Groups-1:0] rready;
 
     logic [ApbAddrW-1:0] paddr;
     logic psel;
@@ -128,7 +134,11 @@ module ldr_tb_top
       );
     end
 
+    // The top of release 1.0 has no Groups parameter, so only the group builds pass it.
     ldr_top #(
+`ifdef LDR_TB_GROUPS
+        .Groups(Groups),
+`endif
         .IdW(TbIdW),
         .WordsLog2(WordsLog2),
         .FrameCycles(FrameCycles)
@@ -141,9 +151,9 @@ module ldr_tb_top
         .s_axi_awlen_i(awlen),
         .s_axi_awsize_i(awsize),
         .s_axi_awburst_i(awburst),
-        .s_axi_awlock_i(1'b0),
-        .s_axi_awcache_i(4'd0),
-        .s_axi_awprot_i(3'd0),
+        .s_axi_awlock_i('0),
+        .s_axi_awcache_i('0),
+        .s_axi_awprot_i('0),
         .s_axi_awvalid_i(awvalid),
         .s_axi_awready_o(awready),
         .s_axi_wdata_i(wdata),
@@ -160,9 +170,9 @@ module ldr_tb_top
         .s_axi_arlen_i(arlen),
         .s_axi_arsize_i(arsize),
         .s_axi_arburst_i(arburst),
-        .s_axi_arlock_i(1'b0),
-        .s_axi_arcache_i(4'd0),
-        .s_axi_arprot_i(3'd0),
+        .s_axi_arlock_i('0),
+        .s_axi_arcache_i('0),
+        .s_axi_arprot_i('0),
         .s_axi_arvalid_i(arvalid),
         .s_axi_arready_o(arready),
         .s_axi_rid_o(rid),
@@ -206,6 +216,7 @@ module ldr_tb_top
 
     ldr_tb_axi_bfm #(
         .Chan(ch),
+        .Group(0),
         .FrameCycles(FrameCycles)
     ) u_bfm (
         .clk_i(clk[ch]),
@@ -213,36 +224,80 @@ module ldr_tb_top
         .cluster_ce_i(cluster_ce[ch]),
         .cluster_rst_i(cluster_rst[ch]),
         .tx_flit_i(tx_data[ch][0]),
-        .awid_o(awid),
-        .awaddr_o(awaddr),
-        .awlen_o(awlen),
-        .awsize_o(awsize),
-        .awburst_o(awburst),
-        .awvalid_o(awvalid),
-        .awready_i(awready),
-        .wdata_o(wdata),
-        .wstrb_o(wstrb),
-        .wlast_o(wlast),
-        .wvalid_o(wvalid),
-        .wready_i(wready),
-        .bid_i(bid),
-        .bresp_i(bresp),
-        .bvalid_i(bvalid),
-        .bready_o(bready),
-        .arid_o(arid),
-        .araddr_o(araddr),
-        .arlen_o(arlen),
-        .arsize_o(arsize),
-        .arburst_o(arburst),
-        .arvalid_o(arvalid),
-        .arready_i(arready),
-        .rid_i(rid),
-        .rdata_i(rdata),
-        .rresp_i(rresp),
-        .rlast_i(rlast),
-        .rvalid_i(rvalid),
-        .rready_o(rready)
+        .awid_o(awid[0]),
+        .awaddr_o(awaddr[0]),
+        .awlen_o(awlen[0]),
+        .awsize_o(awsize[0]),
+        .awburst_o(awburst[0]),
+        .awvalid_o(awvalid[0]),
+        .awready_i(awready[0]),
+        .wdata_o(wdata[0]),
+        .wstrb_o(wstrb[0]),
+        .wlast_o(wlast[0]),
+        .wvalid_o(wvalid[0]),
+        .wready_i(wready[0]),
+        .bid_i(bid[0]),
+        .bresp_i(bresp[0]),
+        .bvalid_i(bvalid[0]),
+        .bready_o(bready[0]),
+        .arid_o(arid[0]),
+        .araddr_o(araddr[0]),
+        .arlen_o(arlen[0]),
+        .arsize_o(arsize[0]),
+        .arburst_o(arburst[0]),
+        .arvalid_o(arvalid[0]),
+        .arready_i(arready[0]),
+        .rid_i(rid[0]),
+        .rdata_i(rdata[0]),
+        .rresp_i(rresp[0]),
+        .rlast_i(rlast[0]),
+        .rvalid_i(rvalid[0]),
+        .rready_o(rready[0])
     );
+
+    // Group 0 keeps the instance name of a one-group channel.
+    for (genvar g = 1; g < Groups; g++) begin : g_group
+      ldr_tb_axi_bfm #(
+          .Chan(ch),
+          .Group(g),
+          .FrameCycles(FrameCycles)
+      ) u_bfm (
+          .clk_i(clk[ch]),
+          .rst_ni(rst_n[ch]),
+          .cluster_ce_i(cluster_ce[ch]),
+          .cluster_rst_i(cluster_rst[ch]),
+          .tx_flit_i(tx_data[ch][0]),
+          .awid_o(awid[g]),
+          .awaddr_o(awaddr[g]),
+          .awlen_o(awlen[g]),
+          .awsize_o(awsize[g]),
+          .awburst_o(awburst[g]),
+          .awvalid_o(awvalid[g]),
+          .awready_i(awready[g]),
+          .wdata_o(wdata[g]),
+          .wstrb_o(wstrb[g]),
+          .wlast_o(wlast[g]),
+          .wvalid_o(wvalid[g]),
+          .wready_i(wready[g]),
+          .bid_i(bid[g]),
+          .bresp_i(bresp[g]),
+          .bvalid_i(bvalid[g]),
+          .bready_o(bready[g]),
+          .arid_o(arid[g]),
+          .araddr_o(araddr[g]),
+          .arlen_o(arlen[g]),
+          .arsize_o(arsize[g]),
+          .arburst_o(arburst[g]),
+          .arvalid_o(arvalid[g]),
+          .arready_i(arready[g]),
+          .rid_i(rid[g]),
+          .rdata_i(rdata[g]),
+          .rresp_i(rresp[g]),
+          .rlast_i(rlast[g]),
+          .rvalid_i(rvalid[g]),
+          .rready_o(rready[g])
+      );
+    end
 
     ldr_tb_frame_mon #(
         .Chan(ch)
@@ -492,6 +547,7 @@ module ldr_tb_top
   endfunction
 
   function automatic bit chan_done(input int chan);
+    for (int g = 1; g < int'(Groups); g++) if (!group_done[chan][g]) return 1'b0;
     case (chan)
       0: return g_chan[0].u_bfm.outstanding_done();
       1: return g_chan[1].u_bfm.outstanding_done();
@@ -838,5 +894,6 @@ module ldr_tb_top
   `include "ldr_tb_tests_scx.svh"
   `include "ldr_tb_tests_fault.svh"
   `include "ldr_tb_tests_release.svh"
+  `include "ldr_tb_tests_groups.svh"
 
 endmodule

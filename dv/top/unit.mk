@@ -1,4 +1,4 @@
-TESTS += test-top
+TESTS += test-top test-top-groups
 
 TOP_TB_SRC := dv/top/ldr_tb_pkg.sv dv/common/ldr_phy_model.sv dv/top/ldr_tb_clock.sv \
   dv/top/ldr_tb_frame_mon.sv dv/top/ldr_tb_link_probe.sv dv/top/ldr_tb_axi_bfm.sv \
@@ -19,18 +19,34 @@ TOP_TB_FLAGS := --main --exe --timing --assert -j $(TOP_JOBS) -O2 $(VCOV) --unro
 # (under a minute) without the precompiled header, which must match the -Os flags of the
 # other files. The RTL and the bus models keep -Os.
 TOP_TB_ROOT := Vldr_tb_top___024root__0
-TOP_TB_MAKE = $(MAKE) --no-print-directory -C $(BUILD)/top/frame$* -f Vldr_tb_top.mk
+TOP_TB_MAKE = $(MAKE) --no-print-directory -C $(BUILD)/top/$(1) -f Vldr_tb_top.mk
+
+# Build folder, then the parameters of the build.
+define TOP_TB_BUILD
+	@mkdir -p $(BUILD)/top
+	{ $(VERILATOR) $(TOP_TB_FLAGS) $(2) --Mdir $(BUILD)/top/$(1) -o ldr_tb_top \
+	    -f $(TOP_F) -f rtl/ldr_chk.f $(TOP_TB_SRC) $(TOP_TB_COVER) && \
+	  $(call TOP_TB_MAKE,$(1)) Vldr_tb_top__pch.h.fast.gch && \
+	  $(call TOP_TB_MAKE,$(1)) OPT_FAST=-O0 VK_PCH_I_FAST= $(TOP_TB_ROOT).o && \
+	  $(call TOP_TB_MAKE,$(1)) ldr_tb_top; } > $(BUILD)/top/build-$(1).log 2>&1 || \
+	  { tail -40 $(BUILD)/top/build-$(1).log; exit 1; }
+endef
 
 # One build per frame length, since FrameCycles is a parameter of ldr_top.
 $(BUILD)/top/frame%/ldr_tb_top: $(TOP_TB_DEPS)
-	@mkdir -p $(BUILD)/top
-	{ $(VERILATOR) $(TOP_TB_FLAGS) -GFrameCycles=$* --Mdir $(BUILD)/top/frame$* -o ldr_tb_top \
-	    -f $(TOP_F) -f rtl/ldr_chk.f $(TOP_TB_SRC) $(TOP_TB_COVER) && \
-	  $(TOP_TB_MAKE) Vldr_tb_top__pch.h.fast.gch && \
-	  $(TOP_TB_MAKE) OPT_FAST=-O0 VK_PCH_I_FAST= $(TOP_TB_ROOT).o && \
-	  $(TOP_TB_MAKE) ldr_tb_top; } > $(BUILD)/top/build$*.log 2>&1 || \
-	  { tail -40 $(BUILD)/top/build$*.log; exit 1; }
+	$(call TOP_TB_BUILD,frame$*,-GFrameCycles=$*)
 
-.PHONY: test-top
+# Processing groups, in folders named groupsG_frameF.
+TOP_GROUPS_BUILDS := groups3_frame512 groups2_frame512
+$(BUILD)/top/groups%/ldr_tb_top: $(TOP_TB_DEPS)
+	$(call TOP_TB_BUILD,groups$*,+define+LDR_TB_GROUPS -GGroups=$(word 1,$(subst _frame, ,$*)) \
+	  -GFrameCycles=$(word 2,$(subst _frame, ,$*)))
+
+.PHONY: test-top test-top-groups
 test-top: $(BUILD)/top/frame512/ldr_tb_top $(BUILD)/top/frame4096/ldr_tb_top
-	$(PYTHON) dv/scripts/ldr_top_tests.py --build $(BUILD)/top --known dv/top/known_failures.txt --jobs $(NPROC)
+	$(PYTHON) dv/scripts/ldr_top_tests.py --build $(BUILD)/top --known dv/top/known_failures.txt --jobs $(NPROC) \
+	  --builds frame512 frame4096
+
+test-top-groups: $(foreach b,$(TOP_GROUPS_BUILDS),$(BUILD)/top/$(b)/ldr_tb_top)
+	$(PYTHON) dv/scripts/ldr_top_tests.py --build $(BUILD)/top --known dv/top/known_failures.txt --jobs $(NPROC) \
+	  --builds $(TOP_GROUPS_BUILDS)
