@@ -341,6 +341,99 @@ health words.
        planned one, no record after it carries a command, ``CMD`` and ``CMD_STATUS``
        read zero after the release, nothing is excluded and ``CMD_DONE`` stays clear
 
+Processing groups
+-----------------
+
+The group builds set ``Groups`` = 3 at ``FrameCycles`` = 512 and 4096, and ``Groups`` = 2
+at 512. Every channel has
+one bus-functional model per group on its own slice of the ``s_axi_*`` ports, and each
+group replays its own request stream by cluster cycle. RREADY, BREADY and WVALID gaps
+follow the cluster-cycle hash with a salt per group. All groups of a channel write into
+one model of that channel.
+
+With several groups the model keeps the bytes of every write, not only the word after
+it. A write of group A precedes a write of group B to the same word when A's B response
+came before B's last W beat into that word, and writes of one group keep AXI order. A
+read beat may return the word after any set of writes that is closed under that order,
+contains every write answered before the AR handshake and no write whose W beat came
+after the beat, applied in an order that keeps the precedences. This is the visibility
+rule of :doc:`specification`, section "Processing groups", and it rejects an RMW merge
+that lands on a later write of another group. Once both writes of a pair are answered,
+a read has one allowed value for each order the arbiter may choose.
+
+Beyond the common checks, every group test compares the R beats, B responses and
+request handshakes of every group across the compared channels, and checks the
+first-beat latency of 31 cycles for each group separately.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks beyond the common ones
+   * - ``top_groups_stream``
+     - every group streams back-to-back 8-beat reads with RREADY high
+     - beat plan over all groups (no transmit slot promised twice), R beats over all
+       groups per frame equal to the schedule's processor slots, beats of each group within one burst of group 0, and no
+       group starts two bursts while another group holds ARVALID
+   * - ``top_groups_stream_full``
+     - ``top_groups_stream`` at ``FrameCycles`` = 4096
+     - at least 97% of active cycles
+   * - ``top_groups_rready_low``
+     - group 1 holds RREADY low for four frames while the others stream
+     - group 1 starts no burst once its credits are spent, the other groups take the
+       processor slots of a whole frame within one burst, latency 31 in every group
+   * - ``top_groups_write_storm``
+     - the last group sends back-to-back 16-beat writes, a third of them partial, while
+       the others stream reads
+     - latency 31 in the reading groups, every stormed word read back by every group
+   * - ``top_groups_pairs``
+     - for each ordered pair of groups, full and full, full and partial, partial and
+       full, partial and partial, read and full, and read and partial on one word, the
+       second request offset by -8 to +8 cycles, with a third group's read in flight
+     - every read against the model, then every word read back
+   * - ``top_groups_pairs_scrub``
+     - the same pairs on the 64 words the scrubber reads in a frame, placed from 24
+       cycles before to 23 cycles after each scrub read, over four frames
+     - no write-back lands on a later write, every word read back
+   * - ``top_groups_row11``
+     - group 0 writes w in full and v in part, group 1 writes v in full and w in part,
+       while the last group keeps the write queue full with reads and writes of one
+       bank (design review row 11), eight times over the four banks
+     - every request is answered, both words read back
+   * - ``top_groups_row12``
+     - a partial write of one group, and a full write of the next group to the same word
+       offset by -4 to +48 cycles, from before the RMW is queued to after its merged
+       push (design review row 12)
+     - every read against the model, then every word read back
+   * - ``top_groups_restart``
+     - a restart command in mid-traffic of every group, with a read of every group due
+       in the first cycle after the release
+     - every group's first AR accepted within a few cycles of the release, the
+       release checks of ``top_restart_read``
+   * - ``top_groups_share``
+     - corrupted shares in each channel in turn, read by every group with some writes
+     - every read against the model
+   * - ``top_groups_excluded_partial``
+     - one channel excluded by command, partial writes and reads of every group on 64
+       words
+     - every word read back by every group
+   * - ``top_groups_crc``
+     - single and burst bit errors on random links during reads and writes of every
+       group
+     - every read against the model
+   * - ``top_groups_odd_requests``
+     - one channel's copy of group 1 issues requests of its own while every group runs
+       traffic
+     - the three other channels answer every group identically and correctly
+   * - ``top_groups2_stream``, ``top_groups2_pairs``, ``top_groups2_row11``
+     - the tests above with ``Groups`` = 2
+     - as above
+
+``make test-top-groups`` builds the three group testbenches under ``build/top``
+(``groups3_frame512``, ``groups3_frame4096`` and ``groups2_frame512``) and runs the
+tests of ``dv/top/tests_groups.lst``, which names the build folder of each test.
+
 Running
 -------
 

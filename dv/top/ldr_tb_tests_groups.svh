@@ -429,6 +429,7 @@ task automatic test_groups_restart();
   longint slot0;
   int guard;
   longint starts[$];
+  longint first_start[TbMaxGroups];
   fill_region(0, 128);
   wvalid_gap_pct = 30;
   rready_busy_pct = 10;
@@ -464,13 +465,19 @@ task automatic test_groups_restart();
   guard = 0;
   while (cluster_rst[fault_reference()] !== 1'b0 && guard++ < (int'(RestartHoldFrames) + 8) * FrameCycles) cycles(1);
   fault_drain();
+
+  // the turn is group 0's after a restart, so its read is accepted first
   for (int g = 0; g < int'(tb_groups); g++) begin
-    longint first;
     groups_ar_cycles(g, starts);
-    first = NoCycle;
-    foreach (starts[i]) if (starts[i] >= resume_cc[0] && starts[i] < first) first = starts[i];
-    if (first == NoCycle || first > resume_cc[0] + 8 * int'(tb_groups)) begin
-      fail($sformatf("group %0d: first AR after the release at cc %0d taken at cc %0d", g, resume_cc[0], first));
+    first_start[g] = NoCycle;
+    foreach (starts[i]) if (starts[i] >= resume_cc[0] && starts[i] < first_start[g]) first_start[g] = starts[i];
+    if (first_start[g] == NoCycle || first_start[g] > resume_cc[0] + 8 * int'(tb_groups)) begin
+      fail($sformatf("group %0d: first AR after the release at cc %0d taken at cc %0d", g, resume_cc[0],
+                     first_start[g]));
+    end
+    if (g > 0 && first_start[g] <= first_start[0]) begin
+      fail($sformatf("group %0d took the first AR after the release at cc %0d, group 0 at cc %0d", g,
+                     first_start[g], first_start[0]));
     end
   end
   hit("group read in the first cycle after release");
