@@ -504,7 +504,7 @@ module ldr_tb_axi_bfm
       end
     end
 
-    rready_o <= !rready_low[Group] && cycle_hash(cc, ready_salt + 16 * Group) >= rready_busy_pct;
+    rready_o <= cc >= rready_low_until[Group] && cycle_hash(cc, ready_salt + 16 * Group) >= rready_busy_pct;
     bready_o <= cycle_hash(cc, ready_salt + 16 * Group + 2) >= bready_busy_pct;
   endtask
 

@@ -175,7 +175,7 @@ package ldr_tb_pkg;
   int odd_chan = -1;
   int odd_group = -1;
   bit [NumChannels-1:0] unchecked = '0;  // channels whose AXI responses are not checked
-  bit rready_low[TbMaxGroups] = '{default: 1'b0};  // hold the group's RREADY low
+  longint rready_low_until[TbMaxGroups] = '{default: -1};  // RREADY low before this cluster cycle
   bit group_done[NumChannels][TbMaxGroups];  // BFM has nothing outstanding
   longint resume_cc[NumChannels];  // first cluster cycle after the last hold
   longint next_free_cc[NumChannels];  // first transmit slot not promised to a burst

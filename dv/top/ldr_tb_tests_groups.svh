@@ -199,9 +199,9 @@ task automatic test_groups_rready_low();
   power_up(1'b0, 8);
   wait_clusters();
   fill_region(0, 256);
-  rready_low[1] = 1'b1;
   bursts = (5 * SlotsPerFrame) / GroupBurstBeats / (int'(tb_groups) - 1) + 8;
   cc = issue_base();
+  rready_low_until[1] = cc + 4 * SlotsPerFrame;
   for (int g = 0; g < int'(tb_groups); g++) groups_stream(g, cc, bursts, 0, 256, g == 1 ? "stalled group" : "free group");
 
   // two frames into the hold the stalled group has no credit left
@@ -209,7 +209,7 @@ task automatic test_groups_rready_low();
   hold_cc = cc + 2 * SlotsPerFrame;
   groups_ar_cycles(1, starts);
   held_starts = 0;
-  foreach (starts[i]) if (starts[i] >= hold_cc) held_starts++;
+  foreach (starts[i]) if (starts[i] >= hold_cc && starts[i] < rready_low_until[1]) held_starts++;
   if (held_starts != 0) fail($sformatf("group 1 started %0d bursts with RREADY low for two frames", held_starts));
   if (starts.size() == 0) fail("group 1 never started a burst");
 
@@ -222,7 +222,6 @@ task automatic test_groups_rready_low();
                    proc_slots));
   end
   hit("group held RREADY low");
-  rready_low[1] = 1'b0;
   run_until_done();
   groups_check_latency('1);
 endtask
@@ -268,13 +267,13 @@ typedef enum int {
 // Two groups touch one word, the second one offset cycles after the first (or before it
 // for a negative offset).
 function automatic void groups_pair(input pair_kind_e kind, input int first, input int second, input longint cc,
-                                   input int offset, input longint word);
+                                   input int offset, input longint word, input string note = "");
   longint cc_first;
   longint cc_second;
   string tag;
   cc_first = offset < 0 ? cc - offset : cc;
   cc_second = cc_first + offset;
-  tag = $sformatf("%s g%0d g%0d at %0d", kind.name(), first, second, offset);
+  tag = $sformatf("%s%s g%0d g%0d at %0d", note, kind.name(), first, second, offset);
   case (kind)
     PairFullFull, PairFullPart: void'(groups_write(first, cc_first, word, 1'b1, tag));
     PairPartFull, PairPartPart: void'(groups_write(first, cc_first, word, 1'b0, tag));
@@ -343,7 +342,7 @@ task automatic test_groups_pairs_scrub();
         offset = -24 + 2 * (b % 8) + (i % 2) + 16 * (round % 2);
         kind = pair_kind_e'((round * 2 + b / 8) % 4);
         groups_pair(kind, (b + i) % int'(tb_groups), (b + i + 1) % int'(tb_groups), scrub_cc + offset, 1 + i % 3,
-                    word);
+                    word, $sformatf("scrub read at cc %0d, first request at %0d, ", scrub_cc, offset));
         words.push_back(word);
       end
     end
@@ -509,12 +508,14 @@ function automatic void groups_traffic(input int count, input longint first, inp
 endfunction
 
 task automatic test_groups_share();
+  int victim;
   power_up(1'b0, 8);
   wait_clusters();
   fill_region(0, 128);
+  // One channel holds every corrupted share. A second channel's bad shares would be a
+  // double fault once the first is excluded by accusation.
+  victim = int'(rng_range(0, 3));
   for (int round = 0; round < 4; round++) begin
-    int victim;
-    victim = round % NumChannels;
     for (int i = 0; i < 16; i++) begin
       logic [ShareW-1:0] share;
       logic [ShareW-1:0] mask;
