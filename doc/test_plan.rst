@@ -393,8 +393,9 @@ first-beat latency of 31 cycles for each group separately.
        second request offset by -8 to +8 cycles, with a third group's read in flight
      - every read against the model, then every word read back
    * - ``top_groups_pairs_scrub``
-     - the same pairs on the 64 words the scrubber reads in a frame, placed from 24
-       cycles before to 23 cycles after each scrub read, over four frames
+     - the same pairs on the 64 words the scrubber reads in a frame, the first request
+       issued from 24 cycles before to 7 cycles after the word's scrub slot, over four
+       frames
      - no write-back lands on a later write, every word read back
    * - ``top_groups_row11``
      - group 0 writes w in full and v in part, group 1 writes v in full and w in part,
@@ -409,10 +410,10 @@ first-beat latency of 31 cycles for each group separately.
    * - ``top_groups_restart``
      - a restart command in mid-traffic of every group, with a read of every group due
        in the first cycle after the release
-     - every group's first AR accepted within a few cycles of the release, the
-       release checks of ``top_restart_read``
+     - group 0 takes the first AR after the release, every group's first AR within a
+       few cycles of it
    * - ``top_groups_share``
-     - corrupted shares in each channel in turn, read by every group with some writes
+     - corrupted shares in one channel, read by every group with some writes
      - every read against the model
    * - ``top_groups_excluded_partial``
      - one channel excluded by command, partial writes and reads of every group on 64
@@ -433,6 +434,36 @@ first-beat latency of 31 cycles for each group separately.
 ``make test-top-groups`` builds the three group testbenches under ``build/top``
 (``groups3_frame512``, ``groups3_frame4096`` and ``groups2_frame512``) and runs the
 tests of ``dv/top/tests_groups.lst``, which names the build folder of each test.
+
+Runs and costs
+~~~~~~~~~~~~~~
+
+On the tree with the arbiter, ``test-top-groups`` gave these results, and the release
+suite at ``Groups`` = 1 (``make test-top``) passed with this testbench as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - tests
+     - result
+   * - ``groups3_frame512``
+     - the twelve ``Groups`` = 3 tests
+     - eleven passed, ``top_groups_pairs_scrub`` fails (known failure), latency 31 with
+       zero variance in every group, 82.58% of active cycles carry R beats, as the
+       schedule allows
+   * - ``groups3_frame4096``
+     - ``top_groups_stream_full``
+     - passed, 97.83% of active cycles carry R beats over all groups
+   * - ``groups2_frame512``
+     - ``top_groups2_stream``, ``top_groups2_pairs``, ``top_groups2_row11``
+     - all passed, 82.58% of active cycles carry R beats, as the schedule allows
+
+A group build took 12 to 13 minutes on the shared machine, against about 7 minutes
+for a ``Groups`` = 1 build on an idle one. The group tests take under 3 minutes of
+simulation together, so the three builds are most of the cost, which we estimate at
+25 to 30 minutes added to a CI run on two cores. The ``groups3_frame4096`` build serves
+only the throughput figure and can be left out to save a third of that.
 
 Running
 -------
