@@ -134,11 +134,8 @@ module ldr_tb_top
       );
     end
 
-    // The top of release 1.0 has no Groups parameter, so only the group builds pass it.
     ldr_top #(
-`ifdef LDR_TB_GROUPS
         .Groups(Groups),
-`endif
         .IdW(TbIdW),
         .WordsLog2(WordsLog2),
         .FrameCycles(FrameCycles)

@@ -39,7 +39,7 @@ $(BUILD)/top/frame%/ldr_tb_top: $(TOP_TB_DEPS)
 # Processing groups, in folders named groupsG_frameF.
 TOP_GROUPS_BUILDS := groups3_frame512 groups3_frame4096 groups2_frame512
 $(BUILD)/top/groups%/ldr_tb_top: $(TOP_TB_DEPS)
-	$(call TOP_TB_BUILD,groups$*,+define+LDR_TB_GROUPS -GGroups=$(word 1,$(subst _frame, ,$*)) \
+	$(call TOP_TB_BUILD,groups$*,-GGroups=$(word 1,$(subst _frame, ,$*)) \
 	  -GFrameCycles=$(word 2,$(subst _frame, ,$*)))
 
 .PHONY: test-top test-top-groups
