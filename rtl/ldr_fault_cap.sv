@@ -301,11 +301,13 @@ module ldr_fault_cap
   assign report_o = slices[frame_i[ReportIndexW-1:0]];
 
   // ACCUSATION WINDOWS
-  // Channel d is reached over link (d - channel_id_i - 1) mod 4.
+  // Channel d is reached over link (d - channel_id_i - 1) mod 4. Both window counts are kept
+  // and compared with the threshold in force, so a threshold that changes at an edge applies
+  // at once to the window that has just ended. The edge cycle's own errors close its window.
   count_t [NumChannels-1:0] window_q;
-  logic   [NumChannels-1:0] reached_prev_q;
+  count_t [NumChannels-1:0] window_prev_q;
   logic   [NumChannels-1:0] reached;
-  logic   [NumChannels-1:0] accuse_q;
+  logic   [NumChannels-1:0] reached_prev;
   logic                     window_end;
   logic   [  FrameNumW-1:0] next_frame;
 
@@ -328,24 +330,21 @@ module ldr_fault_cap
     assign step = 3'(word_valid & named[d]) + 3'(link_crc[link]) + 3'(link_missing[link])
         + 3'(link_lost[link]);
     assign reached[d] = accuse_threshold_i != '0 && window_q[d] >= accuse_threshold_i;
+    assign reached_prev[d] = accuse_threshold_i != '0 && window_prev_q[d] >= accuse_threshold_i;
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         window_q[d] <= '0;
-        reached_prev_q[d] <= 1'b0;
-        accuse_q[d] <= 1'b0;
+        window_prev_q[d] <= '0;
+      end else if (window_end) begin
+        window_q[d] <= '0;
+        window_prev_q[d] <= sat_add(window_q[d], step);
       end else begin
-        if (window_end) begin
-          window_q[d] <= '0;
-          reached_prev_q[d] <= reached[d];
-        end else begin
-          window_q[d] <= sat_add(window_q[d], step);
-        end
-        accuse_q[d] <= (ChanW'(d) != channel_id_i) & (reached[d] | reached_prev_q[d]);
+        window_q[d] <= sat_add(window_q[d], step);
       end
     end
-  end
 
-  assign accuse_o = accuse_q;
+    assign accuse_o[d] = (ChanW'(d) != channel_id_i) & (reached[d] | reached_prev[d]);
+  end
 
 endmodule

@@ -255,6 +255,12 @@ number that is a multiple of ``2**accuse_window``. A channel accuses ``d`` while
 of the current or the previous window reached ``accuse_threshold``. A threshold of zero
 accuses nobody. A channel never accuses itself by count.
 
+Both window counts are kept, not a flag of the previous one, and ``accuse`` is a compare of
+the registered counts with the agreed threshold of the current cycle. A threshold that
+changes at an edge therefore applies at once to the window that has just ended, and the
+record sampled at slot 0 already shows it. The count of the edge cycle itself goes into
+the window that ends there.
+
 Assertions
 ----------
 
@@ -296,7 +302,8 @@ hand. It covers the power-up start with four locked, a unanimous exclude, a fail
 exclude, a majority include after the command watchdog, a majority clear, an expired
 command, exclusion of a liar whose mask differs, a liar's command that does not count
 once excluded, a liar shown unadopted that is left out of ``E``, a rebuild that reads an
-uncorrectable word and one that includes, one accuser and then two, a late join after a
+uncorrectable word and one that includes, counts gathered under threshold 0 that accuse
+after a threshold raised at a window end, one accuser and then two, a late join after a
 core reset with the restart that releases it, a channel whose frame clock stops, a channel
 that stops during a majority exclude, adopts two frames later with the peers' count and
 executes the exclude at the same edge as they do, a liar that shows ``locked`` and not

@@ -236,8 +236,7 @@ module tb_fault;
     int wb_lost;
     logic [15:0] wb_sent;  // count sampled for the nibbles of the current group
     int window[NumChannels];
-    bit reached_prev[NumChannels];
-    bit [3:0] accuse_now;
+    int window_prev[NumChannels];
   } local_t;
 
   typedef struct {
@@ -588,11 +587,22 @@ module tb_fault;
     clear_local(i);
     for (int d = 0; d < NumChannels; d++) begin
       lm[i].window[d] = 0;
-      lm[i].reached_prev[d] = 0;
+      lm[i].window_prev[d] = 0;
     end
-    lm[i].accuse_now = '0;
     for (int k = 0; k < ReqToRes; k++) req_line[i][k] = '{valid: 0, requester: 0, group: 0, addr: 0};
   endtask
+
+  // Both windows are compared with the threshold in force now.
+  function automatic bit [3:0] count_accuse(int i);
+    bit [3:0] accuse;
+    accuse = '0;
+    for (int d = 0; d < NumChannels; d++) begin
+      if (d != i && accuse_threshold != 0 && (lm[i].window[d] >= int'(accuse_threshold)
+          || lm[i].window_prev[d] >= int'(accuse_threshold)))
+        accuse[d] = 1;
+    end
+    return accuse;
+  endfunction
 
   function automatic int link_to(int i, int d);
     return (d - i - 1 + 2 * NumChannels) % NumChannels;
@@ -667,11 +677,8 @@ module tb_fault;
 
     // accusation window
     for (int d = 0; d < NumChannels; d++) begin
-      bit reached;
-      reached = accuse_threshold != 0 && lm[i].window[d] >= int'(accuse_threshold);
-      lm[i].accuse_now[d] = d != i && (reached || lm[i].reached_prev[d]);
       if (edge_load && ((int'(t_frame) + 1) % (1 << accuse_window)) == 0) begin
-        lm[i].reached_prev[d] = reached;
+        lm[i].window_prev[d] = sat16(lm[i].window[d] + step[d]);
         lm[i].window[d] = 0;
       end else begin
         lm[i].window[d] = sat16(lm[i].window[d] + step[d]);
@@ -765,9 +772,9 @@ module tb_fault;
       if (h.wb_lost !== lm[i].wb_sent[4*(int'(t_frame)%4)+:4])
         fail($sformatf("ch%0d lost write-back nibble %h of %h", i, h.wb_lost, lm[i].wb_sent));
       if (h.wb_lost != 0) cov_wb_nibbles++;
-      if (h.accuse !== (lm[i].accuse_now | m[i].mask_accuse))
+      if (h.accuse !== (count_accuse(i) | m[i].mask_accuse))
         fail($sformatf(
-             "ch%0d accuse %b model %b | %b", i, h.accuse, lm[i].accuse_now, m[i].mask_accuse));
+             "ch%0d accuse %b model %b | %b", i, h.accuse, count_accuse(i), m[i].mask_accuse));
       if (o_report[i] !== model_slice(i, int'(t_frame) % ReportSlices))
         fail($sformatf(
              "ch%0d report slice %0d %h model %h",
@@ -1153,6 +1160,26 @@ module tb_fault;
     write_cmd('1, CmdReintegrate, 3, 8'h32);
     wait_frames(pass_frames + 6);
     expect_all('1, "inclusion after a clean pass", 1, 4'b0000);
+
+    // threshold raised at a window end
+    // Counts gathered under threshold 0 accuse nobody, and the new threshold applies to the
+    // window that has just ended.
+    accuse_threshold = 16'd0;
+    accuse_window = 4'd1;
+    named_bias[0] = 2;
+    wait_frames(5);
+    while (t_frame[0] != 1'b0) wait_frames(1);
+    if (o_health[0].accuse !== 4'b0000) fail("accusation under threshold 0");
+    named_bias[0] = -1;
+    accuse_threshold = 16'd120;
+    wait_frames(1);
+    if (o_health[0].accuse !== 4'b0100) fail("threshold raised at a window end accuses nobody");
+    wait_frames(1);
+    if (o_health[0].accuse !== 4'b0000) fail("accusation past the previous window");
+    expect_all('1, "one accuser after a threshold change", 1, 4'b0000);
+    accuse_threshold = 16'd400;
+    accuse_window = 4'd2;
+    wait_frames(8);
 
     // accusation by one channel is not enough, by two it excludes
     accuse_threshold = 16'd150;
