@@ -453,6 +453,10 @@ module ldr_frame
   assign started_d = running_d & cluster_run_i;
   assign active_d  = running_d & (pos_d <= LastSlot);
 
+  // Started is taken straight from cluster_run_i, like the cluster reset, so a slot 0 with no
+  // slack before it already shows the new value. Only the marker state lags one cycle.
+  assign tbase.started = tbase.running & cluster_run_i;
+
   always_comb begin
     unique case (mode_d)
       ModeLocked: begin
@@ -487,7 +491,6 @@ module ldr_frame
       tbase.frame <= '0;
       tbase.frame_edge <= 1'b0;
       tbase.running <= 1'b0;
-      tbase.started <= 1'b0;
       tbase.tx_ctrl <= CtrlIdle;
       tbase.tx_state <= StateListen;
       tbase.tx_subframe <= '0;
@@ -499,7 +502,6 @@ module ldr_frame
       tbase.frame <= frame_d;
       tbase.frame_edge <= active_d & (pos_d == '0);
       tbase.running <= running_d;
-      tbase.started <= started_d;
       tbase.tx_ctrl <= tx_ctrl_d;
       tbase.tx_state <= tx_state_d;
       tbase.tx_subframe <= (mode_d == ModeCoarse) ? SubframeW'(pos_d >> 8) : '0;

@@ -227,12 +227,14 @@ health words, and hands the result over as ``cluster_run_i``. That input is a re
 which changes only in the active cycle of the last slot of a frame, and it is low while
 the share array is initialized.
 
-``tbase.started`` is ``cluster_run_i`` of the cycle before, gated with the locked mode,
-so it drops at once when the channel leaves its frame. A marker carries state 4 while
-``started`` is high and state 3 otherwise. After a frame with slack the new value is
-already in place at the edge. After a frame without slack, ``started`` and the marker
-state at slot 0 still show the previous value and follow one slot later. The cluster
-reset itself is driven by the fault unit from the same register, so it is not delayed.
+``tbase.started`` is ``cluster_run_i`` of the same cycle, gated with the registered locked
+mode, so it changes together with the cluster reset that the fault unit drives from the
+same register, and it drops at once when the channel leaves its frame. In the restart slot
+it is low whether or not a slack cycle came before it. A marker carries state 4 when
+``cluster_run_i`` was high in the cycle before it and state 3 otherwise. After a frame
+without slack the marker of slot 0 therefore still shows the previous value. No receiver
+decides on the difference between states 3 and 4, so we keep the marker state registered
+rather than put the fault unit's register in front of the marker encoder.
 
 Constants
 ---------
@@ -279,7 +281,8 @@ latest +8), or the circle case. Every run checks
 spread and frame sequence against the targets. A model of the fault unit raises each
 fault-free channel's ``cluster_run_i`` at the same frame edge after synchronization, keeps
 it low for a late joiner and drops it for channel 0 for two frames. The testbench checks in
-every cycle that ``started`` follows it and that markers carry the matching state. The bound
+every cycle that ``started`` follows it in the same cycle and that markers carry the
+state of the cycle before. The bound
 checker ``ldr_frame_chk`` checks the time base and recomputes the median rule every frame.
 
 .. list-table::

@@ -231,17 +231,18 @@ module ldr_frame_tb;
       end
     end
 
-    // Started must be the run flag of the cycle before, while running, and markers must say so.
+    // Started must be the run flag of the same cycle while running, and markers must carry the
+    // run flag of the cycle before.
     logic run_seen;
     logic run_past;
 
     always @(posedge clk[k]) begin
-      if (rst_n[k] && run_seen && (started[k] !== (run_past && running[k]))) begin
+      if (rst_n[k] && (started[k] !== (cluster_run[k] && running[k]))) begin
         $fatal(1, "%s: channel %0d started %0d, run flag %0d, running %0d", scenario, k,
-               started[k], run_past, running[k]);
+               started[k], cluster_run[k], running[k]);
       end
-      if (rst_n[k] && (tx_ctrl[k] == CtrlMarker)
-          && (tx_state[k] != (started[k] ? StateStarted : StateLocked))) begin
+      if (rst_n[k] && run_seen && (tx_ctrl[k] == CtrlMarker)
+          && (tx_state[k] != ((run_past && running[k]) ? StateStarted : StateLocked))) begin
         $fatal(1, "%s: channel %0d marker state %0d", scenario, k, tx_state[k]);
       end
       if (started[k] && (k == 0) && (checked_frames >= run_frames / 2)) begin

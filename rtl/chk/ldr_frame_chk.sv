@@ -107,14 +107,14 @@ module ldr_frame_chk
   started_needs_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) started |-> running);
 
-  started_follows_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !after_reset_q |-> started == ($past(
-      cluster_run_i
-  ) && running));
+  // The cluster reset follows cluster_run_i at once, so started must too, also in a slot 0
+  // that no slack cycle precedes.
+  started_with_cluster :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) started == (cluster_run_i && running));
 
   marker_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (tx_ctrl == CtrlMarker) |->
-                   tx_state == (started ? 4'(StateStarted) : 4'(StateLocked)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !after_reset_q && (tx_ctrl == CtrlMarker)
+                   |-> tx_state == (($past(cluster_run_i) && running) ? 4'(StateStarted) : 4'(StateLocked)));
 
   beacon_only_unlocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (tx_ctrl == CtrlBeacon) |-> !running);
