@@ -368,7 +368,10 @@ reference for its decisions, and the marker times of the frame monitor give the 
        the clear execute at the edge that the command rule gives from the agreed records
        (watchdog 3, then 2), the cluster reset of every channel rises and falls on the
        same edges, and the fault-free channels drop the clear from their records at the
-       same edge
+       same edge. The monitor names the frame whose marker was sent last when the cluster
+       reset changes. That is the frame ending at the restart edge (and at the release
+       edge), because the reset changes in the first cycle after the edge and the marker
+       of the next frame leaves the link later
    * - ``top_review_restart_linkcomp``
      - the three PHYs into one channel two cycles slower, its ``LINK_COMP`` raised by
        two cycles to match, 300 reads and writes, a restart and 300 more
@@ -413,6 +416,12 @@ test-top``, on release 1.0 and on a merge of the four fixes.
   known-failure list. The storm test reached a refusing queue (6 entries) at one of its
   three restarts. The slip tests counted 253 CRC errors after a repeat, and 140 CRC
   errors and one missing flit after a drop.
+* With both accusation windows compared with the threshold in force and ``tbase.started``
+  taken from the run flag of the same cycle, ``top_review_join_policy`` passes (seed 401,
+  joiner channel 0, faulty channel 2). Channels 0 and 3 accuse channel 2 in frame 108, it
+  is excluded from frame 109, and the restart executes at the edge ending frame 116. It
+  is off the known-failure list. The ten other tests of the fault unit, the registers and
+  the restart that we reran with it also pass.
 * The largest edge spread on the merge was 1.30 cycles at frame 512
   (``top_review_skew_silent``) and 1.64 cycles at frame 4096
   (``top_review_skew_silent_4096``), against 2.81 cycles for release 1.0 at 4096.

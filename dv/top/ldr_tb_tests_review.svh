@@ -295,12 +295,12 @@ task automatic test_review_join_policy();
                    expected_edge, command_frame + 3));
   end
   for (int c = 0; c < NumChannels; c++) begin
-    if (c != joiner && rise[c] != expected_edge + 1) begin
-      fail($sformatf("ch%0d cluster reset rose in frame %0d, expected %0d", c, rise[c], expected_edge + 1));
+    if (c != joiner && rise[c] != expected_edge) begin
+      fail($sformatf("ch%0d cluster reset rose in frame %0d, expected %0d", c, rise[c], expected_edge));
     end
-    if (fall[c] != expected_edge + 1 + longint'(RestartHoldFrames)) begin
+    if (fall[c] != expected_edge + longint'(RestartHoldFrames)) begin
       fail($sformatf("ch%0d%s cluster reset fell in frame %0d, expected %0d", c, c == joiner ? " (joiner)" : "",
-                     fall[c], expected_edge + 1 + longint'(RestartHoldFrames)));
+                     fall[c], expected_edge + longint'(RestartHoldFrames)));
     end
   end
   hit("majority restart with a joiner");
