@@ -961,7 +961,10 @@ frames. Windows end at the edge before a frame number that is a multiple of
 ``2**accuse_window``, their counts are not cleared by the clear command or the restart,
 and a threshold of 0 accuses nobody. A channel never accuses itself by count. The count for ``d`` adds the symbol errors named for ``d`` and the CRC errors,
 missing flits and lost exchange copies of the link to ``d``. Errors in the last slot of a
-window belong to that window.
+window belong to that window. An adopted channel also accuses every adopted channel
+whose agreed mask differs from its own. At a frame edge with no channel excluded, a channel that at least two channels of ``E`` other than
+itself accuse is excluded (the lowest number if there were two). Exclusion switches
+every decoder to erasure mode for that channel from the next frame on.
 
 Both windows are compared with the threshold in force in the current frame, not with the
 one in force when the counts were gathered. The health word of frame ``n`` shows the
@@ -970,11 +973,7 @@ settings of frame ``n``. Errors are counted under every threshold, 0 included. A
 ``THRESHOLD`` agreed for frame ``n`` therefore applies to the window that ended at the edge
 before ``n`` as well, and a new ``WINDOW`` moves the next window end and clears no count.
 For example, with a window of two frames, 4 errors in frames 106 and 107 and a threshold
-changed from 0 to 3 for frame 108, the health words of frames 108 and 109 accuse. An adopted channel also
-accuses every adopted channel whose agreed mask differs from its own. At a frame edge
-with no channel excluded, a channel that at least two channels of ``E`` other than
-itself accuse is excluded (the lowest number if there were two). Exclusion switches
-every decoder to erasure mode for that channel from the next frame on.
+changed from 0 to 3 for frame 108, the health words of frames 108 and 109 accuse.
 
 Restart
 -------

@@ -114,7 +114,9 @@ module ldr_frame_chk
 
   marker_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !after_reset_q && (tx_ctrl == CtrlMarker)
-                   |-> tx_state == (($past(cluster_run_i) && running) ? 4'(StateStarted) : 4'(StateLocked)));
+                   |-> tx_state == (($past(
+      cluster_run_i
+  ) && running) ? 4'(StateStarted) : 4'(StateLocked)));
 
   beacon_only_unlocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (tx_ctrl == CtrlBeacon) |-> !running);
