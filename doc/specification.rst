@@ -436,8 +436,9 @@ group that owns the turn. The owner is a register, group 0 after reset and after
 restart. A group asks for the turn in a slot when its ARVALID is high and not taken and
 its front end will have room for a burst in the next slot (fewer than 8 bursts
 outstanding, 16 credits free and no error burst sending beats), or when an RMW read of
-its own waits and no hazard below holds it. An RMW read that a hazard holds leaves the
-slot free. At the end of every active cycle:
+its own will be the oldest waiting one in the next slot and no hazard below, taken from
+the pushes presented and RMWs in flight in this slot, holds that read. An RMW read that a
+hazard holds leaves the slot free. At the end of every active cycle:
 
 * the owner keeps the turn while it asks, until a burst of its own has been accepted in
   this turn;

@@ -29,6 +29,7 @@ module ldr_arb
   group_mask_t                 last_next;
   group_mask_t                 rmw_next;
   word_addr_t                  rmw_addr                                         [Groups];
+  word_addr_t                  rmw_addr_next                                    [Groups];
   word_addr_t  [WordSlots-1:0] word_addr                                        [Groups];
   logic        [WordSlots-1:0] word_flight                                      [Groups];
   group_mask_t                 rd_valid;
@@ -39,6 +40,7 @@ module ldr_arb
 
   // HAZARDS
   group_mask_t                 rmw_blocked;
+  group_mask_t                 ask_blocked;
   logic        [WordSlots-1:0] push_blocked                                     [Groups];
 
   // SLOT OWNER
@@ -73,6 +75,7 @@ module ldr_arb
     assign last_next[g] = slot[g].last_next;
     assign rmw_next[g] = slot[g].rmw_next;
     assign rmw_addr[g] = slot[g].rmw_addr;
+    assign rmw_addr_next[g] = slot[g].rmw_addr_next;
     assign word_addr[g] = slot[g].word_addr;
     assign word_flight[g] = slot[g].word_flight;
     assign slot[g].push_blocked = push_blocked[g];
@@ -99,15 +102,22 @@ module ldr_arb
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
       rmw_blocked[g]  = 1'b0;
+      ask_blocked[g]  = 1'b0;
       push_blocked[g] = '0;
       for (int h = 0; h < Groups; h++) begin
         if (h != g) begin
           if (wr_valid[h] && (wr_addr[h] == rmw_addr[g])) begin
             rmw_blocked[g] = 1'b1;
           end
+          if (wr_valid[h] && (wr_addr[h] == rmw_addr_next[g])) begin
+            ask_blocked[g] = 1'b1;
+          end
           for (int j = 0; j < WordSlots; j++) begin
             if (word_flight[h][j] && (word_addr[h][j] == rmw_addr[g])) begin
               rmw_blocked[g] = 1'b1;
+            end
+            if (word_flight[h][j] && (word_addr[h][j] == rmw_addr_next[g])) begin
+              ask_blocked[g] = 1'b1;
             end
             for (int i = 0; i < WordSlots; i++) begin
               if (word_flight[h][j] && (word_addr[h][j] == word_addr[g][i])) begin
@@ -123,7 +133,9 @@ module ldr_arb
   // SLOT OWNER
   // The owner may start a burst or an RMW read. It keeps the turn while it still asks,
   // until its burst is accepted, and then hands it to the next group that asks.
-  assign request = ar_wait | (rmw_next & ~rmw_blocked);
+  // The RMW ask is checked against the read that waits in the next slot. The present head
+  // is undefined while the queue is empty, and the turn would then differ between channels.
+  assign request = ar_wait | (rmw_next & ~ask_blocked);
   assign owner_mask = group_mask_t'(1) << owner_q;
   assign owner_keeps = |(owner_mask & request) && !turn_done_q && !(|(owner_mask & ar_fire));
 

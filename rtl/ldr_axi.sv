@@ -29,6 +29,7 @@ module ldr_axi
   logic                        rmw_valid_next;
   logic                        rmw_multi_next;
   word_addr_t                  rmw_addr;
+  word_addr_t                  rmw_addr_next;
   logic       [WordIndexW-1:0] rmw_index;
   logic                        rmw_pop;
   logic                        rmw_done;
@@ -128,6 +129,7 @@ module ldr_axi
       .rmw_valid_next_o (rmw_valid_next),
       .rmw_multi_next_o (rmw_multi_next),
       .rmw_addr_o       (rmw_addr),
+      .rmw_addr_next_o  (rmw_addr_next),
       .rmw_index_o      (rmw_index),
       .rmw_pop_i        (rmw_pop),
       .rmw_done_i       (rmw_done),
@@ -146,6 +148,7 @@ module ldr_axi
   // SLOT ARBITRATION
   assign slot.rmw_next = rmw_valid_next;
   assign slot.rmw_addr = rmw_addr;
+  assign slot.rmw_addr_next = rmw_addr_next;
 
   // Processor writes are never write-backs, so no read stamp is kept.
   assign shreq.wr_writeback = 1'b0;

@@ -41,6 +41,7 @@ module ldr_axi_wr
     output logic                        rmw_valid_next_o,
     output logic                        rmw_multi_next_o,
     output word_addr_t                  rmw_addr_o,
+    output word_addr_t                  rmw_addr_next_o,
     output logic       [WordIndexW-1:0] rmw_index_o,
     input  logic                        rmw_pop_i,
     input  logic                        rmw_done_i,
@@ -125,6 +126,7 @@ module ldr_axi_wr
   logic [WordIndexW-1:0] rmw_fifo_q[WordSlots];
   logic [WordIndexW-1:0] rmw_wr_q;
   logic [WordIndexW-1:0] rmw_rd_q;
+  logic [WordIndexW-1:0] rmw_rd_next;
   logic [WordIndexW:0] rmw_count_q;
   logic [WordIndexW:0] rmw_count_d;
   logic rmw_push;
@@ -356,7 +358,7 @@ module ldr_axi_wr
 
   // CROSS-GROUP HAZARDS
   for (genvar i = 0; i < WordSlots; i++) begin : g_export
-    assign word_addr_o[i] = word_addr_q[i];
+    assign word_addr_o[i]   = word_addr_q[i];
     assign word_flight_o[i] = word_valid_q[i] && word_read_q[i];
   end
 
@@ -410,6 +412,18 @@ module ldr_axi_wr
   assign rmw_multi_next_o = (rmw_count_d > (WordIndexW + 1)'(1));
   assign rmw_index_o = rmw_fifo_q[rmw_rd_q];
   assign rmw_addr_o = word_addr_q[rmw_fifo_q[rmw_rd_q]];
+
+  // The arbiter hands out the next slot's turn from this address. While the queue is empty
+  // the head entry is stale or was never written, so a read queued now is taken from the
+  // merge stage instead.
+  always_comb begin
+    rmw_rd_next = rmw_rd_q + WordIndexW'(rmw_pop_i);
+    if (rmw_count_q > (WordIndexW + 1)'(rmw_pop_i)) begin
+      rmw_addr_next_o = word_addr_q[rmw_fifo_q[rmw_rd_next]];
+    end else begin
+      rmw_addr_next_o = merge_addr_q;
+    end
+  end
 
   // RESTART FLUSH
   // RMWs still waiting for their exchange read and the words of a partly received burst are

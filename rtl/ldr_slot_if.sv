@@ -11,6 +11,7 @@ interface ldr_slot_if;
   logic                       last_next;  // the open burst's next beat is its last
   logic                       rmw_next;  // an RMW read waits next cycle
   word_addr_t                 rmw_addr;  // word of the oldest waiting RMW read
+  word_addr_t                 rmw_addr_next;  // word of the oldest RMW read waiting next cycle
 
   // write table, from the group
   word_addr_t [WordSlots-1:0] word_addr;
@@ -28,6 +29,7 @@ interface ldr_slot_if;
       output last_next,
       output rmw_next,
       output rmw_addr,
+      output rmw_addr_next,
       output word_addr,
       output word_flight,
       input push_blocked,
@@ -42,6 +44,7 @@ interface ldr_slot_if;
       input last_next,
       input rmw_next,
       input rmw_addr,
+      input rmw_addr_next,
       input word_addr,
       input word_flight,
       output push_blocked,
@@ -56,6 +59,7 @@ interface ldr_slot_if;
       input last_next,
       input rmw_next,
       input rmw_addr,
+      input rmw_addr_next,
       input word_addr,
       input word_flight,
       input push_blocked,

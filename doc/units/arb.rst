@@ -56,9 +56,10 @@ Ports
 
 ``ldr_slot_if`` carries, from the group: ``ar_wait`` (ARVALID high and not taken, with
 room for a burst in the next cycle), ``ar_fire``, ``open``, ``open_next`` and
-``last_next`` of the burst being issued, ``rmw_next`` and the word of the oldest waiting
-RMW read, and the words of the write table with ``word_flight`` for the RMWs whose read
-is issued. It carries back ``push_blocked``, one bit per table entry, and ``rmw_hold``
+``last_next`` of the burst being issued, ``rmw_next``, the word of the oldest waiting
+RMW read (``rmw_addr``) and the word of the RMW read that will be oldest in the next cycle
+(``rmw_addr_next``), and the words of the write table with ``word_flight`` for the RMWs
+whose read is issued. It carries back ``push_blocked``, one bit per table entry, and ``rmw_hold``
 for the oldest RMW read.
 
 Registers
@@ -106,6 +107,12 @@ no burst is open and it owns the turn. Its oldest RMW read is then issued unless
 or this slot is a processor slot, ``others_last_q`` is set and the group has no RMW read
 waiting. The gate is an AND of flops with the group's own gate, so no AXI input reaches
 any ARREADY. The owner rule itself is in the specification.
+
+The RMW part of a group's ask is for the next slot, so its hazard check uses
+``rmw_addr_next``, while ``rmw_hold`` in the slot itself uses ``rmw_addr``. The head of an
+empty RMW queue points at an entry that is stale or was never written. An ask checked
+against it gave different turns in different channels, with random initial values, and
+the channels then issued different reads in the same slot.
 
 We kept the AR gate of ``ldr_axi_rd`` unchanged and masked its schedule instead, so the
 latency proof and the AR reference of the AXI checker hold for every group as they are.

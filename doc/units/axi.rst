@@ -180,7 +180,9 @@ arbiter:
 * ``ar_wait``: ARVALID high and not taken, with room for a burst in the next cycle
   (the next value of the credit, burst-count and error-burst test);
 * ``ar_fire``, ``open``, ``open_next`` and ``last_next`` of the burst being issued;
-* ``rmw_next`` and the word of the oldest waiting RMW read;
+* ``rmw_next``, the word of the oldest waiting RMW read (``rmw_addr``) and the word of
+  the RMW read that will be oldest in the next cycle (``rmw_addr_next``, taken from the
+  merge stage when the read is queued into an empty queue), which ``a_rmw_ask`` checks;
 * the word of every table entry, and ``word_flight`` for the entries whose RMW read is
   issued (``word_read_q``, set at the read and cleared when the entry is taken again).
 

@@ -38,6 +38,7 @@ module ldr_arb_group
   logic issue_rmw;
   logic rmw_valid_q;
   logic rmw_next;
+  logic [WordIndexW-1:0] rmw_entry_q;  // oldest RMW, as the queue head shows it
 
   // AR GATE
   logic room_q;
@@ -80,6 +81,7 @@ module ldr_arb_group
       open_q        <= 1'b0;
       left_q        <= '0;
       rmw_valid_q   <= 1'b0;
+      rmw_entry_q   <= '0;
       room_q        <= 1'b1;
       clear_q       <= 1'b1;
       clear_issue_q <= 1'b1;
@@ -87,6 +89,7 @@ module ldr_arb_group
       open_q        <= open_d;
       left_q        <= left_d;
       rmw_valid_q   <= rmw_next;
+      rmw_entry_q   <= rmw_entry_i;
       room_q        <= room_i;
       clear_q       <= !open_d && !rmw_next;
       clear_issue_q <= (!open_d || (left_d == '0)) && (!rmw_next || (!rmw_multi_i && !open_d));
@@ -100,12 +103,13 @@ module ldr_arb_group
   assign slot.open_next = open_d;
   assign slot.last_next = (left_d == '0);
   assign slot.rmw_next = rmw_next;
-  assign slot.rmw_addr = word_addr_i[rmw_entry_i];
+  assign slot.rmw_addr = word_addr_i[rmw_entry_q];
+  assign slot.rmw_addr_next = word_addr_i[rmw_entry_i];
   assign slot.word_addr = word_addr_i;
   assign slot.word_flight = flight_q;
 
   assign req.rd_valid = rst_ni && (issue_beat || issue_rmw);
-  assign req.rd_addr = open_q ? '0 : word_addr_i[rmw_entry_i];
+  assign req.rd_addr = open_q ? '0 : word_addr_i[rmw_entry_q];
   assign req.rd_group = '0;
 
   // PUSH
@@ -140,7 +144,7 @@ module ldr_arb_group
       flight_q <= '0;
     end else begin
       for (int i = 0; i < WordSlots; i++) begin
-        if (issue_rmw && (rmw_entry_i == WordIndexW'(i))) begin
+        if (issue_rmw && (rmw_entry_q == WordIndexW'(i))) begin
           flight_q[i] <= 1'b1;
         end else if ((active_i && retire_i[i]) || (push_fire && (push_entry == WordIndexW'(i)))) begin
           flight_q[i] <= 1'b0;

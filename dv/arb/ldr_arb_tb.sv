@@ -122,6 +122,7 @@ module ldr_arb_tb
   word_addr_t wr_addr[Groups];
   word_addr_t rd_addr[Groups];
   word_addr_t rmw_addr[Groups];
+  word_addr_t rmw_addr_next[Groups];
   logic [WordSlots-1:0] flight[Groups];
   logic [WordSlots-1:0] blocked[Groups];
   logic [Groups-1:0] rmw_hold;
@@ -134,6 +135,7 @@ module ldr_arb_tb
     assign wr_addr[g] = group_req[g].wr_addr;
     assign rd_addr[g] = group_req[g].rd_addr;
     assign rmw_addr[g] = slot[g].rmw_addr;
+    assign rmw_addr_next[g] = slot[g].rmw_addr_next;
     assign flight[g] = slot[g].word_flight;
     assign blocked[g] = slot[g].push_blocked;
     assign rmw_hold[g] = slot[g].rmw_hold;
@@ -157,12 +159,12 @@ module ldr_arb_tb
   logic [Groups-1:0] exp_others_last;
   logic [Groups-1:0] exp_rmw_clear;
 
-  function automatic logic hazard_held(int unsigned g);
+  function automatic logic hazard_held(int unsigned g, word_addr_t addr);
     for (int unsigned h = 0; h < Groups; h++) begin
       if (h != g) begin
-        if (wr_valid[h] && (wr_addr[h] == rmw_addr[g])) return 1'b1;
+        if (wr_valid[h] && (wr_addr[h] == addr)) return 1'b1;
         for (int j = 0; j < WordSlots; j++) begin
-          if (flight[h][j] && (words[h][j] == rmw_addr[g])) return 1'b1;
+          if (flight[h][j] && (words[h][j] == addr)) return 1'b1;
         end
       end
     end
@@ -181,7 +183,8 @@ module ldr_arb_tb
   endfunction
 
   function automatic logic asks(int unsigned g);
-    return ar_wait[g] || (rmw_ask[g] && !hazard_held(g));
+    // the ask is for the read that waits in the next slot
+    return ar_wait[g] || (rmw_ask[g] && !hazard_held(g, rmw_addr_next[g]));
   endfunction
 
   function automatic int unsigned push_choice();
@@ -238,7 +241,7 @@ module ldr_arb_tb
             fail($sformatf("group %0d entry %0d held back %0d", g, i, blocked[g][i]));
           end
         end
-        if (rmw_hold[g] != hazard_held(g)) begin
+        if (rmw_hold[g] != hazard_held(g, rmw_addr[g])) begin
           fail($sformatf("group %0d RMW hold %0d", g, rmw_hold[g]));
         end
         if (rd_valid[g] && ((proc.rd_group != GroupW'(g)) || (proc.rd_addr != rd_addr[g]))) begin
@@ -278,7 +281,7 @@ module ldr_arb_tb
         if (push_wait[g] > WaitLimit) fail($sformatf("push of group %0d never taken", g));
         if (active && ar_fire[g]) n_fire[g]++;
         if (rd_valid[g] && !open[g]) n_rmw[g]++;
-        if (active && rmw_ask[g] && hazard_held(g)) n_rmw_held++;
+        if (active && rmw_ask[g] && hazard_held(g, rmw_addr_next[g])) n_rmw_held++;
         if (active && wr_ready_group[g] && wr_valid[g]) n_push[g]++;
         for (int i = 0; i < WordSlots; i++) begin
           if (blocked[g][i]) n_push_held++;

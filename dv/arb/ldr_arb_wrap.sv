@@ -27,6 +27,7 @@ module ldr_arb_wrap
     input  logic       [Groups-1:0]                last_next_i,
     input  logic       [Groups-1:0]                rmw_next_i,
     input  word_addr_t [Groups-1:0]                rmw_addr_i,
+    input  word_addr_t [Groups-1:0]                rmw_addr_next_i,
     input  word_addr_t [Groups-1:0][WordSlots-1:0] word_addr_i,
     input  logic       [Groups-1:0][WordSlots-1:0] word_flight_i,
     output logic       [Groups-1:0][WordSlots-1:0] push_blocked_o,
@@ -85,6 +86,7 @@ module ldr_arb_wrap
     assign slot[g].last_next = last_next_i[g];
     assign slot[g].rmw_next = rmw_next_i[g];
     assign slot[g].rmw_addr = rmw_addr_i[g];
+    assign slot[g].rmw_addr_next = rmw_addr_next_i[g];
     assign slot[g].word_addr = word_addr_i[g];
     assign slot[g].word_flight = word_flight_i[g];
     assign push_blocked_o[g] = slot[g].push_blocked;

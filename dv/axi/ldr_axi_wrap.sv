@@ -163,6 +163,7 @@ module ldr_axi_wrap
     slot.last_next,
     slot.rmw_next,
     slot.rmw_addr,
+    slot.rmw_addr_next,
     slot.word_addr,
     slot.word_flight,
     res.bad_chan,

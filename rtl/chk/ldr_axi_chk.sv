@@ -58,6 +58,10 @@ module ldr_axi_chk
     input logic [WordAddrW-1:0] wr_addr,
     input logic [   ShareW-1:0] wr_share,
 
+    input logic       rmw_next,
+    input word_addr_t rmw_addr,
+    input word_addr_t ask_addr,
+
     // READ FRONT END STATE
     input logic                       issue_beat,
     input logic                       result_beat,
@@ -506,6 +510,24 @@ module ldr_axi_chk
       (burst_count == '0) && !cur_valid && (ring_beats_q == '0) && (rmw_count == '0) &&
       (aw_ptr == '0) && (w_ptr == '0) && (b_ptr == '0) && w_first && !bvalid_reg && !rvalid);
 
+  // RMW ASK
+  // The arbiter gives the turn of the next slot from the address shown now, so it must be
+  // the head that the next cycle shows.
+  logic       ask_q;
+  word_addr_t ask_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ask_q <= 1'b0;
+    end else begin
+      ask_q <= rmw_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ask_addr_q <= ask_addr;
+  end
+
   // PROOF PROPERTIES
   // One expression each, so that the proof front end and the simulator read the same text.
   a_latency :
@@ -554,6 +576,9 @@ module ldr_axi_chk
 `ifndef FORMAL
 
   // SEQUENCE FORMS FOR SIMULATION
+  a_rmw_ask :
+  assert property (@(posedge clk_i) !rst_ni || !ask_q || (rmw_addr == ask_addr_q));
+
   property p_first_beat;
     @(posedge clk_i) disable iff (!rst_ni || flush) (active && mon_first) |-> (rvalid == mon_due);
   endproperty
@@ -646,6 +671,9 @@ bind ldr_axi ldr_axi_chk #(
     .wr_ready    (shreq.wr_ready),
     .wr_addr     (shreq.wr_addr),
     .wr_share    (shreq.wr_share),
+    .rmw_next    (slot.rmw_next),
+    .rmw_addr    (slot.rmw_addr),
+    .ask_addr    (slot.rmw_addr_next),
     .issue_beat  (u_rd.issue_beat),
     .result_beat (u_rd.result_beat),
     .ring_kind   (u_rd.ring_kind),
