@@ -187,7 +187,7 @@ properties:
 The same properties run as concurrent assertions in the testbench and in every
 top-level test. The six mutant rows of the unit (``make mutants``) are all killed by
 ``make test-arb``. A coverage build of ``make test-arb`` alone (``COVERAGE=1``, report
-by ``dv/cover/coverage.py``) covers 53 of 53 lines and 30 of 30 branches of
+by ``dv/cover/coverage.py``) covers 54 of 54 lines and 34 of 34 branches of
 ``ldr_arb``.
 
 Limitations
