@@ -79,7 +79,7 @@ module ldr_link_rx
   // Alignment takes a data flit of any slot, since the slot is not known before the first
   // marker. The slot check waits for the second stage.
   for (genvar i = 0; i < SlotCosets; i++) begin : g_coset
-    assign window_cosets[i] = syndrome == CrcCosetData[i];
+    assign window_cosets[i] = syndrome == crc_coset_data(SlotCosetW'(i));
   end
 
   assign window_data = |window_cosets;

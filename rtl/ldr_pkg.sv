@@ -77,7 +77,16 @@ package ldr_pkg;
   // has an odd syndrome, so no single-bit error moves a flit from one coset to another.
   localparam int unsigned SlotCosets = 4;
   localparam int unsigned SlotCosetW = $clog2(SlotCosets);
-  localparam logic [SlotCosets-1:0][CrcW-1:0] CrcCosetData = {8'h90, 8'h28, 8'h71, 8'hA5};
+
+  // A function rather than a packed array constant, which the gate-level simulator cannot read
+  function automatic logic [CrcW-1:0] crc_coset_data(input logic [SlotCosetW-1:0] slot_low);
+    case (slot_low)
+      2'd0: return 8'hA5;
+      2'd1: return 8'h71;
+      2'd2: return 8'h28;
+      default: return 8'h90;
+    endcase
+  endfunction
 
   typedef enum logic [3:0] {
     CtrlNone   = 4'd0,
@@ -113,7 +122,7 @@ package ldr_pkg;
                                                   input logic is_ctrl,
                                                   input logic [SlotCosetW-1:0] slot_low = '0);
     logic [CrcW-1:0] coset;
-    coset = is_ctrl ? CrcCosetCtrl : CrcCosetData[slot_low];
+    coset = is_ctrl ? CrcCosetCtrl : crc_coset_data(slot_low);
     return {payload, crc8(payload) ^ coset};
   endfunction
 
@@ -124,7 +133,7 @@ package ldr_pkg;
     syndrome = flit[CrcW-1:0] ^ crc8(flit[FlitW-1-:PayloadW]);
     found = 1'b0;
     for (int i = 0; i < SlotCosets; i++) begin
-      found |= syndrome == CrcCosetData[i];
+      found |= syndrome == crc_coset_data(SlotCosetW'(i));
     end
     return found;
   endfunction
@@ -219,16 +228,8 @@ package ldr_pkg;
     logic                 scrub_en;
   } settings_t;
 
-  localparam settings_t SettingsReset = '{
-      spare: '0,
-      start_watchdog: 8'd4,
-      cmd_watchdog: 8'd4,
-      accuse_window: 4'd4,
-      accuse_threshold: 16'd16,
-      rebuild_rate: 4'd6,
-      scrub_period: 2'd0,
-      scrub_en: 1'b1
-  };
+  // spare, start and command watchdogs, accusation window and threshold, rebuild rate, scrub
+  localparam settings_t SettingsReset = {21'd0, 8'd4, 8'd4, 4'd4, 16'd16, 4'd6, 2'd0, 1'b1};
 
   // record of one source, words 0 to 9 from the low end
   typedef struct packed {

@@ -24,9 +24,12 @@ def crc8(payload):
 def read_cosets(package):
     text = Path(package).read_text()
     ctrl = int(re.search(r"CrcCosetCtrl = 8'h([0-9A-Fa-f]{2})", text).group(1), 16)
-    data = re.search(r"CrcCosetData = \{([^}]*)\}", text).group(1)
-    data = [int(value, 16) for value in re.findall(r"8'h([0-9A-Fa-f]{2})", data)]
-    return list(reversed(data)), ctrl  # element 0 is the last in the concatenation
+    body = re.search(r"function automatic logic \[CrcW-1:0\] crc_coset_data.*?endfunction", text,
+                     re.S).group(0)
+    data = [int(value, 16) for value in re.findall(r": return 8'h([0-9A-Fa-f]{2})", body)]
+    if len(data) != 4:
+        raise SystemExit(f"{package}: expected four data cosets, found {len(data)}")
+    return data, ctrl  # in slot order, the default arm last
 
 
 # Longest run of windows at one wrong rotation that pass a check, for a line that carries

@@ -8,12 +8,16 @@ at a constant latency, so one arbitrarily faulty channel is masked on the fly. A
 clock keeps the four chips' frames within three cycles of each other.
 
 ```
-   AXI4 target         APB4           s_axis / m_axis, irq        cluster_ce_o
+  AXI4 target x Groups   APB4        s_axis / m_axis, irq        cluster_ce_o
         |               |                      |                   cluster_rst_o
   +-----v----+   +------v-----+   +------------v-------------+          ^
   | ldr_axi  |   |  ldr_regs  |<--|         ldr_scx          |    +-----+-----+
-  +--+----^--+   +------^-----+   | records, two rounds,     |    | ldr_frame |<- markers
-     |    |             |         | vote, streams, irq       |    +-----+-----+
+  | x Groups |   | agreed     |   | records, two rounds,     |    | ldr_frame |<- markers
+  +--+----^--+   | settings   |   | vote, streams, irq       |    +-----+-----+
+     |    |      +------^-----+   |                          |          |
+  +--v----+--+          |         |                          |          |
+  | ldr_arb  |          |         |                          |          |
+  +--+----^--+          |         |                          |          |
      |    | decoded     | agreed  +---^--------------+-------+          | time base
      |    | words       | status      | command      | agreed records   |
      |  +-+-------+  +--+--------+    | words        v                  |
@@ -44,7 +48,12 @@ The design is specified in `doc/specification.rst`, and the ports in
 
 - (4,2) encoder and a three-stage error-and-erasure decoder: any single bad symbol is
   corrected and its channel named; with one erasure any further error is flagged.
-- Reads at a constant first-beat latency of 31 cycles for every fault case, with
+- Up to three processing groups (`Groups`, 1 to 3), each with its own AXI4 target and
+  front end. `ldr_arb` hands out the processor slots by a registered turn, takes one
+  write push a cycle round robin, and orders the writes and RMWs of different groups to
+  one word by three hazard rules, so every fault-free channel queues them in one order.
+  With `Groups` = 1 the block is release 1.0 in ports and timing.
+- Reads at a constant first-beat latency of 31 cycles for every fault case and group, with
   8 reads outstanding, INCR bursts up to 16 beats, a 48-beat R buffer with credits
   reserved at acceptance, and SLVERR error bursts that cannot hang the AR channel.
   ARREADY comes from registers only: a burst is accepted when 16 credits are free,
@@ -55,19 +64,28 @@ The design is specified in `doc/specification.rst`, and the ports in
   read, the scrub and rebuild write-back drop rule, and zeroing at every core reset.
   At full size it maps to 256 fakeram7_2048x39 macros.
 - Three links with CRC delineation from any bit rotation, a slot-keyed payload
-  scrambler, marker and beacon flits, slot counting through a lost control flit, a
+  scrambler, a CRC coset that follows the slot so that a repeated or dropped flit
+  becomes an erasure until the next marker, marker and beacon flits, slot counting through a lost control flit, a
   slot-addressed elastic buffer released by a Gray-coded written count, and receive
   resets that touch only the receive side.
 - Slot schedule with marker, command-phase, scrub and rebuild slots, lookahead for AR
   gating, release at D = 22 with erasure masks.
-- Frame clock with the median-of-three phase detector and its dead band, threshold
+- Frame clock with the median-of-three phase detector on half-cycle marker arrival
+  codes (a falling-edge synchronizer beside the rising-edge one), `LINK_COMP` in half
+  cycles, a dead band that widens when all three links are measured, threshold
   start with announcements, coarse rounds on beacons and late join.
-- Two-round source-congruent exchange of a 256-bit record per channel and frame,
+- Two-round source-congruent exchange of a 320-bit record per channel and frame,
   delivered at one slot in every channel: two input-stream words with keep and last,
   the interrupt requests, the command word with the command watchdog count, the health
-  word and a rotating report slice. Agreed streams leave through a 16-word FIFO with the
+  word, a rotating report slice and the channel's committed policy settings. Agreed streams leave through a 16-word FIFO with the
   source in TID, and agreed interrupts have an enable per source and request.
-- Fault policy on agreed data only: syndrome and address captures, per-channel and
+- Policy settings (watchdogs, accusation threshold and window, scrub and rebuild
+  settings) as agreed data: every channel uses the bitwise majority of the settings of
+  the channels that have run since the last restart or start, a late joiner's own left
+  out, from the second frame edge after a write. `LINK_COMP` is the channel's own and
+  survives a restart.
+- Fault policy on agreed data only: syndrome and address captures naming the group of
+  a failing processor read, per-channel and
   per-link error counters reported over 16 frames, commands (exclude, include,
   restart, reintegrate, clear) by majority with unanimity or a watchdog whose count a
   late joiner takes from its peers, the power-up start with its watchdog, adoption and
@@ -79,7 +97,8 @@ The design is specified in `doc/specification.rst`, and the ports in
   only correctable words under the drop rule.
 - APB4 register file whose configuration commits at frame edges and whose status is
   agreed data only, with a C header (`sw/ldr_regs.h`) generated from the hand-written
-  map `sw/ldr_regs.tsv` by `sw/gen_regs.py`. The version register reads 1.0.
+  map `sw/ldr_regs.tsv` by `sw/gen_regs.py`. The version register reads 1.1, and
+  `GROUPS` gives the number of processing groups.
 
 ## Building and testing
 
@@ -97,10 +116,13 @@ and branch coverage and the cover points of the test plan), `formal` and `mutant
 plain `make test` runs the same tests without coverage and is not part of CI. Every
 parallel job count follows the core count.
 
-Outside CI: `make formal-axi-prove` (the read-path invariants by induction, about 11
-minutes), `make model` (the Murphi protocol models), `make synth` (full-size synthesis
-with setup slack per clock), `make pnr UNIT=link|axi|share` (one unit through the whole
-flow and the report check), `make timing` (the block up to the floorplan at 2^13 words)
+Outside CI: `make formal-axi-prove` (the read-path invariants by induction at the
+package sizes, 27 minutes), `make formal-axi-full` (the latency property at the package
+sizes, bounded, 16 minutes), `make model` (the Murphi protocol models, among them the
+write path of two processing groups), `make synth` (full-size synthesis at `Groups` = 3
+with setup slack per clock; `LDR_GROUPS=1` for one group), `make pnr UNIT=...` (one unit
+through the whole flow and the report check, for link, axi, arb, share, codec, xsched,
+frame, scx, scrub, fault and regs), `make timing` (the block up to the floorplan at 2^13 words)
 and `make gls` (gate-level tests in Icarus, about 45 minutes). A layout of the whole
 block does not fit the 24 GiB of the reference machine (about 18 GB for 60,000 cells,
 and the block has 232,000 cells at 2^13 words), so layout runs unit by unit, as
@@ -162,29 +184,30 @@ Proofs (`formal` in CI unless marked):
 | decoder, random mode | any single symbol error in any of the four codewords corrected and its channel named, all data and error values free | unbounded (k-induction, 5 steps) | `formal-codec` |
 | decoder, erasure mode | erased symbol rebuilt, any further error flagged, never miscorrected, all four codewords, all data free | unbounded (k-induction, 5 steps) | `formal-codec` |
 | exchange | agreement among fault-free channels and validity, one unconstrained channel, 4-bit payloads | unbounded | `formal-scx` |
-| frame skew | edges of fault-free channels stay within 3 cycles, frame-by-frame model with the RTL slack logic | unbounded (abc pdr), within the link phase limits given under known issues | `formal-frame` |
+| frame skew | edges of fault-free channels stay within 3 cycles, frame-by-frame model with the RTL slack logic and an independent phase per link direction in 1/64-cycle steps | unbounded (abc pdr): every phase with a silent fourth channel, phases up to 6/64 past a half-cycle step with a two-faced one; a bounded run finds the miss at 7/64 | `formal-frame` |
 | frame clock RTL | locked rule, held codes, marker and frame count of one channel | unbounded (8-step induction), 512 and 4,096-cycle frames | `formal-frame` |
 | link marker delivery | one marker a frame, fields as sent, fixed delay | bounded, 24 steps (16-cycle frames) | `formal-link-marker` |
 | read latency | every accepted read's first beat exactly `ReadLatency` slots after AR, RREADY and flush free, at a 10-beat R buffer, 4 outstanding bursts, 4-beat bursts and a 3-slot result delay (latency 5), sizes that take the same RTL paths as the package sizes; a cover reaches a full R-buffer turnover under backpressure, then a flush and a new read, at step 24 | unbounded (1-step induction, 40 s with the cover); at the package sizes bounded, 35 steps (`formal-axi-full`, outside CI, 16 minutes) | `formal-axi` |
 | read-path invariants | the lemmas the latency argument uses, package sizes, RREADY and flush free | unbounded (1-step induction, 27 minutes) | `formal-axi-prove` (outside CI) |
 | fault policy | agreed outputs independent of local errors (two copies) | unbounded | `formal-fault` |
+| processing groups | at 2 groups: one group per processor slot, grants only to requesters, the turn passes within the bound, a presented push held until taken, no push taken on another group's RMW in flight, no RMW read started on another group's presented push or RMW in flight | unbounded (abc pdr) | `formal-arb` |
 | others | schedule (unbounded, 30-step induction), link receive (unbounded), share 12 steps, scrub 14 steps, registers 24 steps | as stated | `formal-xsched`, `formal-link`, `formal-share`, `formal-scrub`, `formal-regs` |
 
 ## Known issues
 
-- `top_cmd_join_watchdog` fails (a listed known failure). A late joiner's configuration
-  registers hold their reset values until the next restart, so with a command watchdog
-  other than the reset value of 4 its peers execute a majority command at an edge where
-  the joiner does not. Its mask then differs, and the joiner is accused and excluded. No
-  data is lost, but a fault-free channel leaves the group. With the reset settings, or
-  with unanimous commands, the joiner executes every command with its peers.
-- With a silent fourth channel the frame skew proofs give the 3-cycle bound at every
-  link phase. With a two-faced channel they give it only when the marker delay of every
-  fault-free link is within 6/64 of a cycle past a half-cycle step of `LINK_COMP` at
-  4,096-cycle frames (47/64 at 512-cycle frames). At 10/64 the model reaches 3.05 cycles,
-  and near half a cycle it has no bound. The top-level runs, whose PHY models have random
-  phases, stay under 2 cycles. The start window (all fault-free channels locked within 3 cycles)
-  is shown by simulation only.
+- The 3-cycle frame skew target is missed with a two-faced channel at some link phases,
+  after two attempts at the correction rule. With a silent fourth channel the skew
+  proofs give the bound at every phase of every link direction. With a two-faced channel
+  they give it only when the marker delay of every fault-free link is within 6/64 of a
+  cycle past a half-cycle step of `LINK_COMP` at 4,096-cycle frames (47/64 at 512-cycle
+  frames). At 10/64 the model reaches 3.05 cycles, and near half a cycle it has no bound,
+  because a link phase cannot be measured in one direction only and half a cycle is all
+  `LINK_COMP` can remove. The frame testbench's two-faced channel does not play the moves
+  that the model finds, and a fault-free marker lost to a CRC error (the narrow dead band
+  for one frame) is not modelled. The top-level runs stay under 2 cycles (2.81 at
+  4,096-cycle frames in release 1.0, 1.64 now). The start window (all fault-free channels
+  locked within 3 cycles) is shown by simulation only, and one late-join seed of the frame
+  testbench with a two-faced channel takes 7.36 of the 8 allowed frames.
 - The read latency is proved unbounded only at the small sizes of the proof harness
   (10-beat R buffer, 4 outstanding bursts, 4-beat bursts, 3-slot result delay), where
   bursts of 5 to 16 beats are left out. At the package sizes it is proved to 35 steps
@@ -204,14 +227,15 @@ Proofs (`formal` in CI unless marked):
   netlists.
 - The decoder proofs with two or more erasures and with double errors did not finish
   within six minutes. These cases are covered by the codec testbench.
-- A link cannot tell a replayed or dropped flit with a good CRC from data, so a PHY
-  that repeats or skips flits shifts that link's slots until the next marker. The
-  decoders correct the shifted shares, but a frame of them is enough for the peers to
-  accuse and exclude the sender. The skew tests therefore set their PHY delays before
-  power-up.
-- The payload scrambler is an additive key that depends on the slot, so a payload
-  stream equal to the key itself would look like regular payloads again and could
-  hold a false lock while a link relocks.
+- A data flit's CRC coset follows its slot modulo 4, so a net slip of four flits, or a
+  multiple of four, is not detected. A slip erases the rest of that frame on the link,
+  up to about 4,000 CRC errors at full size, and they count towards accusing the sender.
+  One accuser excludes nobody, but slips on two links of one sender in one window could.
+- The payload scrambler is still an additive key that depends on the slot, so a payload
+  stream built to equal the key at one wrong offset could hold a false lock while a link
+  relocks. Regular streams (zeros, ones, constants, counts, a walking one, alternating
+  bits) never pass more than one window in a row at a wrong rotation, where presync needs
+  four (`dv/link/flit_cosets.py`, run by `test-link`).
 - A lost write-back delays the scrub of its word to the next pass, so the scrub bound
   can be missed under a long write storm on one bank. The agreed `WB_LOST` counts show
   it. A rebuild write-back lost after the pass's last read, while its queue drains, can
@@ -232,8 +256,23 @@ Proofs (`formal` in CI unless marked):
   at 2^12 words. Verilator places no line coverage points on continuous assignments, so
   they count only through their conditional operators, and toggle coverage is not
   collected.
-- A restart withdraws a processor write that the share write queue has refused, as the
-  flush of partly received bursts requires, but the share array's rule that a refused
-  write is presented again has no restart exception. A restart during a write storm on
-  one bank would therefore fire the share checker's `a_write_held` assertion. No test
-  reaches this case.
+- A register read returns the channel's own committed setting, so software cannot read
+  the agreed settings, and it must write the same settings in every channel in the same
+  frame. With only two voters, one of them faulty, a disputed bit takes its reset value.
+- The arbiter's proof and unit testbench drive a model of the group front end, with 2
+  table entries and 2 words per group in the proof. At 2 groups the proved wait bound
+  does not catch a missing turn-end flag, which only the unit testbench's exact turn
+  check does. A group can win the turn and then have its RMW read held by a hazard,
+  which leaves that slot empty. Several front-end and arbiter registers
+  (`rmw_fifo_q`, `push_group_q`, `word_addr_q`) have no reset and rely on a valid bit at
+  every use.
+- The group tests' write model accepts every order that the precedences it can prove
+  allow, so it may accept an order that the arbiter never produces. The row-11 test
+  cannot confirm that the write queue was full, and no pair test meets a rebuild
+  write-back (only scrub). The write-path model of two groups leaves out reads, bursts,
+  B responses, the queue depth and a third group, and checks a hang as reachability.
+- The restart-storm test reaches a refusing write queue at only one of its three
+  restarts, and the join test changes the scrub and rebuild settings without observing
+  their effect. The `LINK_COMP` restart test uses one even half-cycle value. The join
+  test's frame monitor names the frame of the last marker sent, which can race with the
+  reset change at an edge with no slack cycle.
