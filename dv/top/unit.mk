@@ -36,13 +36,16 @@ endef
 $(BUILD)/top/frame%/ldr_tb_top: $(TOP_TB_DEPS)
 	$(call TOP_TB_BUILD,frame$*,-GFrameCycles=$*)
 
-# Processing groups, in folders named groupsG_frameF.
-TOP_GROUPS_BUILDS := groups3_frame512 groups3_frame4096 groups2_frame512
+# Processing groups, in folders named groupsG_frameF. The three-group build at 4,096-cycle
+# frames serves only the throughput figure, so it stays out of CI to keep a 2-core run
+# within its time.
+TOP_GROUPS_BUILDS := groups3_frame512 groups2_frame512
+TOP_GROUPS_FULL_BUILDS := groups3_frame4096
 $(BUILD)/top/groups%/ldr_tb_top: $(TOP_TB_DEPS)
 	$(call TOP_TB_BUILD,groups$*,-GGroups=$(word 1,$(subst _frame, ,$*)) \
 	  -GFrameCycles=$(word 2,$(subst _frame, ,$*)))
 
-.PHONY: test-top test-top-groups
+.PHONY: test-top test-top-groups test-top-groups-full
 test-top: $(BUILD)/top/frame512/ldr_tb_top $(BUILD)/top/frame4096/ldr_tb_top
 	$(PYTHON) dv/scripts/ldr_top_tests.py --build $(BUILD)/top --known dv/top/known_failures.txt --jobs $(NPROC) \
 	  --builds frame512 frame4096
@@ -50,3 +53,7 @@ test-top: $(BUILD)/top/frame512/ldr_tb_top $(BUILD)/top/frame4096/ldr_tb_top
 test-top-groups: $(foreach b,$(TOP_GROUPS_BUILDS),$(BUILD)/top/$(b)/ldr_tb_top)
 	$(PYTHON) dv/scripts/ldr_top_tests.py --build $(BUILD)/top --known dv/top/known_failures.txt --jobs $(NPROC) \
 	  --builds $(TOP_GROUPS_BUILDS)
+
+test-top-groups-full: $(foreach b,$(TOP_GROUPS_FULL_BUILDS),$(BUILD)/top/$(b)/ldr_tb_top)
+	$(PYTHON) dv/scripts/ldr_top_tests.py --build $(BUILD)/top --known dv/top/known_failures.txt --jobs $(NPROC) \
+	  --builds $(TOP_GROUPS_FULL_BUILDS)
