@@ -535,15 +535,15 @@ suite at ``Groups`` = 1 (``make test-top``) passed with this testbench as before
      - result
    * - ``groups3_frame512``
      - the twelve ``Groups`` = 3 tests
-     - eleven passed, ``top_groups_pairs_scrub`` fails (known failure), latency 31 with
-       zero variance in every group, 82.58% of active cycles carry R beats, as the
-       schedule allows
+     - all twelve passed in the coverage run, latency 31 with zero variance in every
+       group, 81.41% of active cycles carry R beats, as the schedule allows
    * - ``groups3_frame4096``
      - ``top_groups_stream_full``
-     - passed, 97.83% of active cycles carry R beats over all groups
+     - passed, 97.68% of active cycles carry R beats over all groups (outside CI, in
+       ``make test-top-groups-full``)
    * - ``groups2_frame512``
      - ``top_groups2_stream``, ``top_groups2_pairs``, ``top_groups2_row11``
-     - all passed, 82.58% of active cycles carry R beats, as the schedule allows
+     - all passed, 81.41% of active cycles carry R beats, as the schedule allows
 
 A group build took 12 to 13 minutes on the shared machine, against about 7 minutes
 for a ``Groups`` = 1 build on an idle one. The group tests take under 3 minutes of
@@ -657,7 +657,7 @@ the unit's whole target only when that seed does not kill it.
 Results
 -------
 
-Run of all 46 tests on their fixed seeds, with the bound checkers, by ``make test-top``.
+Coverage run of all top-level tests on their fixed seeds, with the bound checkers, by ``.ci/run``: 59 tests at one group and 16 at two and three groups, the three-group run at frame 4096 included.
 
 .. list-table::
    :header-rows: 1
@@ -666,13 +666,14 @@ Run of all 46 tests on their fixed seeds, with the bound checkers, by ``make tes
      - measured
      - target
    * - first-beat latency
-     - 31 cluster cycles in every one of 36,918 reads, variance 0
+     - 31 cluster cycles in every one of 54,813 reads at one group and 41,283 at two and
+       three groups, each group on its own, variance 0
      - one constant of at most 32, variance 0
    * - R beats per active cycle, frame 4096
-     - 97.83% over 3 whole frames, equal to the schedule's processor slots
+     - 97.68% over 3 whole frames, equal to the schedule's processor slots
      - at least 97%
    * - R beats per active cycle, frame 512
-     - 82.58%, equal to the schedule's processor slots
+     - 81.41%, equal to the schedule's processor slots
      - none at this length
    * - largest edge spread of fault-free channels
      - 1.93 cycles at frame 512, 1.80 cycles at frame 4096
@@ -684,16 +685,14 @@ Run of all 46 tests on their fixed seeds, with the bound checkers, by ``make tes
      - 33,554,432 cycles
      - 34,000,000 cycles
 
-Every test of that run passed. The tests of narrow transfers, command timing and lost
-write-backs came later. ``top_narrow`` and ``top_cmd_restart_last_slot`` pass, and the
-other three are in the known-failure list with the design fault each one shows.
+Every test of that run passed, and the known-failure list is empty.
 
 Coverage results
 ----------------
 
-Coverage builds of the ten unit testbenches and of both top-level testbenches, as
-``make coverage`` makes them, with every unit test and all 46 top-level tests. Every
-test passed and every cover point of the table above was hit.
+Coverage builds of the eleven unit testbenches and of the five top-level builds, as
+``make coverage`` made them in ``.ci/run`` before the three-group build at frame 4096
+left CI, with every unit test and all 75 top-level tests. Every test passed and every cover point of the table above was hit.
 
 .. list-table::
    :header-rows: 1
@@ -708,37 +707,39 @@ test passed and every cover point of the table above was hit.
      - 84/84 (100.0%)
      - 47/47 (100.0%)
    * - axi
-     - 178/178 (100.0%)
-     - 146/146 (100.0%)
+     - 181/181 (100.0%)
+     - 162/162 (100.0%)
+   * - arb
+     - 54/54 (100.0%)
+     - 34/34 (100.0%)
    * - link
-     - 114/114 (100.0%)
-     - 69/70 (98.6%)
+     - 117/117 (100.0%)
+     - 72/72 (100.0%)
    * - xsched
      - 54/54 (100.0%)
      - 30/30 (100.0%)
    * - frame
      - 124/124 (100.0%)
-     - 81/82 (98.8%)
+     - 86/86 (100.0%)
    * - scx
-     - 100/102 (98.0%)
-     - 40/40 (100.0%)
+     - 105/105 (100.0%)
+     - 44/44 (100.0%)
    * - fault
-     - 163/163 (100.0%)
-     - 94/96 (97.9%)
+     - 191/193 (99.0%)
+     - 102/102 (100.0%)
    * - scrub
-     - 40/40 (100.0%)
-     - 50/50 (100.0%)
+     - 41/41 (100.0%)
+     - 52/52 (100.0%)
    * - regs
-     - 138/138 (100.0%)
-     - 28/28 (100.0%)
+     - 193/193 (100.0%)
+     - 46/46 (100.0%)
    * - top
-     - 6/6 (100.0%)
-     - 6/6 (100.0%)
+     - 9/9 (100.0%)
+     - 8/8 (100.0%)
    * - block
-     - 1045/1047 (99.8%)
-     - 615/619 (99.4%)
+     - 1197/1199 (99.8%)
+     - 707/707 (100.0%)
 
-The remaining holes are saturation arms of error counters (``ldr_link_rx``,
-``ldr_scx_stream``, ``ldr_fault`` and ``ldr_fault_cap``) and one arm of the offset update
-in ``ldr_frame_rx``. Two entries of ``dv/cover/exclusions.txt`` remove a constant
-function of the slot layout check and the unused fourth state of the link alignment.
+The two remaining holes are the saturation arm of the lost write-back count in
+``ldr_fault``. Two entries of ``dv/cover/exclusions.txt`` remove a constant function of
+the slot layout check and the unused fourth state of the link alignment.

@@ -5,11 +5,12 @@ The reference implementation uses the OpenROAD flow on the ASAP7 PDK with a 480 
 clock (2,083 ps) and 480 MHz receive clocks. One flow configuration (``syn/config.mk``)
 and one constraint file (``syn/constraint.sdc``) serve the whole block and every unit
 laid out on its own. The unit is chosen with ``UNIT`` (``make pnr UNIT=axi``). A unit is
-laid out through the flat-port wrapper that its lint and tests already use
-(``ldr_link_lint``, ``ldr_axi_wrap``, ``ldr_share_wrap`` in ``dv/``), because the flow
-cannot take interface ports at its top. The block
-itself is mapped unit by unit (hierarchical synthesis), since one flat mapping of the
-whole block ran for over 45 minutes without finishing.
+laid out through the flat-port wrapper that its lint and tests already use (for example
+``ldr_link_lint``, ``ldr_axi_wrap`` and ``ldr_arb_wrap`` in ``dv/``, listed in
+``syn/config.mk``), because the flow cannot take interface ports at its top. Every unit
+has a run of its own, the small ones included. The block itself is mapped unit by unit (hierarchical synthesis), since one flat mapping of
+the whole block ran for over 45 minutes without finishing. Full-size synthesis uses
+``Groups`` = 3 (``LDR_GROUPS``), the gate-level run one group.
 
 Constraints
 -----------
@@ -61,70 +62,121 @@ Make targets
 
 ``syn/check_reports.py`` reads the flow's reports for ``synth`` and ``pnr``. It fails on
 a missing report or section, a line it cannot parse or any violation, and it prints the
-figures in the table below. Layouts run with four threads (``FLOW_CORES``).
+figures in the table below. Layouts run with ``FLOW_CORES`` threads (four by default).
 
 Results
 -------
 
-Full-size synthesis (``make synth``, 2^19 words) gives the block below. Slack is at the
-slow corner before placement, with ideal clocks and no wires.
+Full-size synthesis (``make synth``, 2^19 words) gives the block below at the reference
+``Groups`` = 3 and, with ``LDR_GROUPS=1``, at one group. Slack is at the slow corner
+before placement, with ideal clocks and no wires. The three-group run was made on the
+RTL before the last fixes of the fault policy, the frame clock's started flag and the
+arbiter's turn ask, and the one-group run on the RTL before the arbiter fix, which does
+not change a one-group build.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - value
+     - ``Groups`` = 3
+     - ``Groups`` = 1
    * - cells (256 macros included)
-     - 246,360
+     - 325,538
+     - 257,042
    * - area
-     - 890,817 µm²
+     - 901,523 µm²
+     - 892,155 µm²
    * - worst setup slack, core clock
-     - +57.5 ps (scrub write-back queue into the share write queue)
+     - −152.9 ps (a group's write table through the arbiter's push hazard and mux
+       into the share write queue)
+     - +60.6 ps (scrub write-back queue into the share write queue)
    * - worst setup slack, receive clocks
-     - +304.0 ps (``rx_data_i`` to the delineation counter)
+     - +286.9 ps (``rx_data_i`` to the delineation counter)
+     - +300.2 ps
    * - worst setup slack, crossings
-     - +232.9 ps (held marker fields into ``rd_ok``)
+     - +254.8 ps (held marker fields into ``rd_ok``)
+     - +254.8 ps
    * - combinational port-to-port paths
-     - from ``rst_ni`` only, 185 ps at most (:doc:`../interface`, Timing)
+     - not listed, since the run stopped at the slack check
+     - from ``rst_ni`` only, 200 ps at most (:doc:`../interface`, Timing)
    * - run time
-     - 27 minutes
+     - 36 minutes
+     - 31 minutes
 
-Layout runs (``make pnr``), each at 480 MHz with the corners WC and BC:
+The falling-edge stage of the marker synchronizer is timed by default as a half-period
+path into the rising-edge retiming flop. It is not the worst path of either run.
+
+Layout runs (``make pnr``), each at 480 MHz with the corners WC and BC and three
+threads, two side by side on a machine shared with simulation runs. Run time is the
+flow's own sum of its steps, and memory its peak.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - size
-     - cells after synthesis
-     - stage reached
-     - figures
+     - cells, area
+     - setup WC / BC
+     - hold WC / BC
+     - result
    * - ``link``
-     - full (one link, 4,096-cycle frames)
-     - 23,010
-     - routed, 0 DRC violations, 0 unrouted nets
-     - 23,578 cells and 3,280 µm² after layout. Setup +115.4 ps (WC, a crossing into
-       the core clock) and +716.0 ps (BC), hold +46.0 ps (WC) and +33.3 ps (BC). About
-       128 minutes in all and 8.0 GB at the peak (detailed routing).
-   * - ``axi``
-     - full (the unit has no memory)
-     - 30,874
-     - floorplan
-     - worst setup slack +5.2 ps with ideal clocks
+     - one link, 4,096-cycle frames
+     - 23,678, 3,290 µm²
+     - +99.0 / +684.0 ps
+     - +27.9 / +25.2 ps
+     - passes: every net routed, 0 DRC violations, 106 minutes, 7.9 GB
+   * - ``codec``
+     - encoder and decoder
+     - 4,272, 545 µm²
+     - +45.2 / +245.3 ps
+     - +9.5 / +19.5 ps
+     - passes: 0 DRC violations, 12 minutes, 2.3 GB
+   * - ``xsched``
+     - 4,096-cycle frames
+     - 5,201, 712 µm²
+     - +146.9 / +268.3 ps
+     - +35.4 / +14.1 ps
+     - passes: 0 DRC violations, 60 minutes, 2.5 GB, with the command phase of the
+       8-word record (its RTL file is unchanged since, the package's command-phase
+       constants are not)
+   * - ``arb``
+     - 3 groups
+     - 11,300, 1,507 µm²
+     - −66.9 / +175.3 ps
+     - 0.0 / 0.0 ps
+     - fails setup at WC: a group's table address through the hazard comparators to
+       ``push_blocked``. 0 DRC violations, 69 minutes, 4.0 GB. RTL before the turn-ask
+       fix
    * - ``share``
      - 2^13 words, one macro per bank
+     - 22,481 after synthesis
+     - not reached
+     - not reached
+     - the detailed router was killed for lack of memory (13.5 GB at the peak, beside the
+       link run) after 45 minutes, at 90% of its first pass
+   * - ``frame``, ``scx``, ``fault``, ``regs``, ``scrub``
+     - 4,096-cycle frames
+     - 
+     - 
+     - 
+     - runs started late in the work on the final RTL of these units, and not finished
+       when these figures were taken (``frame`` in detailed routing, ``scx`` in
+       placement, the others queued behind them)
+   * - ``axi``
+     - one group, no memory
      - not run
      -
      -
+     - taken to the floorplan only (+5.2 ps with ideal clocks, an earlier RTL)
 
-The smaller units and the exchange were not laid out. A layout of the whole block is
-beyond the memory of the shared machine (about 18 GB for 60,000 cells).
+A layout of the whole block is beyond the memory of the shared machine (about 18 GB for
+60,000 cells).
 
 Gate-level simulation
 ---------------------
 
-``make gls`` synthesizes the block at 2^12 words and 512-cycle frames (229,566 cells,
-four macros) and runs two tests on that netlist in Icarus:
+``make gls`` synthesizes the block at 2^12 words, 512-cycle frames and one group
+(240,409 cells, four macros) and runs two tests on that netlist in Icarus:
 
 * ``ldr_gls_top`` (``dv/gls``) wires four copies of the netlist through the PHY models,
   with core clocks up to 100 ppm apart. After the clusters are released each channel
@@ -149,6 +201,13 @@ Four copies are simulated in Icarus rather than Verilator, because Verilator had
 finished elaborating the four netlists after 30 minutes. Icarus runs at a few cycles per
 second on four copies, so the test is kept to one short write and read sequence.
 
-Both tests passed (33.9 and 6.2 minutes) on a netlist synthesized from the RTL as it was
-before the latest changes to the fault policy, registers, scrubber and AXI front end.
-They have not been run on the current RTL.
+Both tests passed on a netlist synthesized by ``make gls`` from the RTL as it stood before
+the last fix of the arbiter's turn ask. That fix changes nothing in a one-group build,
+since the new output of the AXI front end is read only by the arbiter at two or three
+groups, but no netlist of it was simulated. The Icarus steps of ``make gls`` stopped on
+that tree, because Icarus cannot read a packed array constant or a named assignment
+pattern in the package. The package now gives the data cosets as a function and the
+settings reset as a concatenation, with the same values, and the two Icarus steps were
+then run by hand on the same netlist: ``ldr_gls_top`` passed in 21.5 minutes and
+``ldr_gls_reset`` in 3.0 minutes, with every control output known from reset cycle 2 to
+cycle 1,219.

@@ -5,7 +5,9 @@ cross-channel data link for a quadruplex flight-control SoC. Each channel stores
 32-bit share of every 64-bit word, encoded with a shortened Reed-Solomon (4,2) code
 over GF(2^8). A read exchanges shares over three point-to-point links and decodes them
 at a constant latency, so one arbitrarily faulty channel is masked on the fly. A frame
-clock keeps the four chips' frames within three cycles of each other.
+clock keeps the four chips' frames within three cycles of each other, with a two-faced
+channel only within the link phase limits given under known issues. Up to three
+processing groups share the memory.
 
 ```
   AXI4 target x Groups   APB4        s_axis / m_axis, irq        cluster_ce_o
@@ -111,8 +113,10 @@ make -j$(nproc) ci
 It runs `lint` (Verilator `-Wall` and slang on the simulation build and on the ASAP7
 macro build, plus each unit's own lint), `elab` (Yosys reads the whole design and fails
 on a latch, a combinational loop, an undriven or multiply driven net, or an initial
-value), `coverage` (every unit test and every top-level test, built with Verilator line
-and branch coverage and the cover points of the test plan), `formal` and `mutants`. The
+value), `coverage` (every unit test and every top-level test at one, two and three
+groups, built with Verilator line and branch coverage and the cover points of the test
+plan), `formal` and `mutants`. The three-group run at 4,096-cycle frames, which gives the
+throughput over all groups, is `make test-top-groups-full`, outside CI. The
 plain `make test` runs the same tests without coverage and is not part of CI. Every
 parallel job count follows the core count.
 
@@ -138,27 +142,34 @@ map no longer match each other or the register table in `doc/interface.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| first-beat read latency | one constant, at most 32 cycles, zero variance | 31 cycles in every one of 41,658 reads over the 50 top-level tests that passed, variance 0 | `coverage` (top-level tests) |
-| R beats in back-to-back 8-beat read bursts | at least 97% of cycles | 97.83% at a 4,096-cycle frame, the most the schedule allows | `coverage` (`top_throughput_full`) |
-| spread of fault-free frame edges, ±100 ppm, one two-faced channel | 3 cycles | 1.80 cycles (4,096-cycle frames, early at one neighbour and late at another), 1.79 (4,096, two-faced), 1.93 at most over the 512-cycle runs | `coverage` (top-level skew tests) |
-| the same, frame unit alone, all sign combinations of ±100 ppm | 3 cycles | 2.64 cycles (4,096-cycle frames) | `test-frame` |
+| first-beat read latency | one constant, at most 32 cycles, zero variance | 31 cycles in every one of 54,813 reads over the 59 top-level tests at one group and 41,283 reads over the 16 tests at two and three groups (each group on its own), variance 0 | `coverage` (top-level tests) |
+| R beats in back-to-back 8-beat read bursts | at least 97% of cycles | 97.68% at a 4,096-cycle frame, the most the schedule allows (4,000 processor slots), with one group and over three groups streaming together (the latter in the coverage run before it moved to its own target) | `coverage` (`top_throughput_full`), `test-top-groups-full` |
+| spread of fault-free frame edges, ±100 ppm, one two-faced channel | 3 cycles | 1.80 cycles (4,096-cycle frames, early at one neighbour and late at another), 1.79 (4,096, two-faced), 1.64 (4,096, silent channel, link phases 0 and 0.95 of a cycle), 1.93 at most over the 512-cycle runs; misses at some phases with a two-faced channel in the skew model (known issues) | `coverage` (top-level skew tests) |
+| the same, frame unit alone, all sign combinations of ±100 ppm | 3 cycles | 2.51 cycles at most (4,096-cycle frames, link phase 0, two-faced); 2.31 at the worst phase pairs with a silent channel and 2.44 with a two-faced one (`doc/units/frame.rst`) | `test-frame` |
 | initial synchronization after reset release | 8 frames | 3.93 frames at most | `coverage` (top-level sync tests) |
 | scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 to 33.45 million (2^10 words) and 33.07 million (2^8 words, 1,024-cycle frames) | `coverage` (`top_scrub_cover`, `tb_scrub`) |
-| full-size synthesis, 2^19 words, slow corner before placement | no negative setup slack at 480 MHz | core clock +57.5 ps, receive clocks +304.0 ps, crossings +232.9 ps; 246,360 cells with 256 macros, 890,817 µm²; port-to-port paths from `rst_ni` only, 185 ps at most | `synth` |
-| setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | link only, see the layout table | `pnr UNIT=link` |
-| line and branch coverage, every unit and the block | 90% each | lines 1,091 of 1,093 (99.8%), branches 651 of 653 (99.7%); every unit at 98.1% or more (table below) | `coverage` |
+| full-size synthesis, 2^19 words, slow corner before placement, `Groups` = 3 | no negative setup slack at 480 MHz | core clock −152.9 ps (a group's write table through the arbiter's push hazard into the share write queue), receive clocks +286.9 ps, crossings +254.8 ps; 325,538 cells with 256 macros, 901,523 µm² | `synth` |
+| the same, `Groups` = 1 | no negative setup slack at 480 MHz | core clock +60.6 ps, receive clocks +300.2 ps, crossings +254.8 ps; 257,042 cells, 892,155 µm²; port-to-port paths from `rst_ni` only, 200 ps at most | `synth LDR_GROUPS=1` |
+| setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by link, codec and xsched; arb −66.9 ps at WC; see the layout table | `pnr UNIT=...` |
+| line and branch coverage, every unit and the block | 90% each | lines 1,197 of 1,199 (99.8%), branches 707 of 707 (100%); every unit at 99.0% or more (table below) | `coverage` |
 | test-plan cover points | every point hit | all 7 hit | `coverage` |
-| one-line RTL mutants | 30, at most two waived | 61 drawn over ten units, 4 removed (3 do not build, 1 line gone); of the 57 in the table 55 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
-| gate-level tests of the synthesized netlist (2^12 words, 512-cycle frames) | one top-level test passes, every control output known after reset from X | four netlist copies write and read back six bursts at latency 31 in every channel; every control output known from reset cycle 2 on (Icarus, netlist of the RTL before the latest fault-policy, register and AXI changes) | `gls` |
-| CI run time | 120 minutes on 2 cores, about 30 on 8 | 30.4 minutes pinned to 6 of 8 cores beside other runs; 69.2 minutes pinned to 2 cores beside other runs, on the tree before the last fault-policy and AXI fixes | `.ci/run` |
+| one-line RTL mutants | 30, at most two waived | 67 drawn over eleven units and 2 written by hand for the half-cycle frame clock, 4 removed (3 do not build, 1 line gone); of the 65 in the table 63 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
+| gate-level tests of the synthesized netlist (2^12 words, 512-cycle frames, one group) | one top-level test passes, every control output known after reset from X | four netlist copies write and read back six bursts at latency 31 in every channel; every control output known from reset cycle 2 on (Icarus, 240,409 cells, netlist of the RTL before the last arbiter fix, see known issues) | `gls` |
+| CI run time | 120 minutes on 2 cores, about 30 on 8 | 41.5 minutes on 8 cores beside two layouts, a gate-level run, a synthesis and a 2-core CI run (316 passed, 0 failed), on the tree before the three-group 4,096-cycle build left CI and before the package change for Icarus; a 2-core run beside the same jobs was stopped after 86 minutes, still building the group testbenches, so the 2-core time is not known | `.ci/run` |
 
-Layout runs (`make pnr`, stock OpenROAD flow on ASAP7, WC and BC corners, 480 MHz):
+Layout runs (`make pnr`, stock OpenROAD flow on ASAP7, WC and BC corners, 480 MHz, three
+threads, two runs side by side on a machine shared with simulation; time and memory are
+the flow's own figures, and `doc/units/layout.rst` gives the RTL of each run):
 
-| unit | size | cells | area | setup WC / BC | hold WC / BC | router DRC | make target |
-|---|---|---|---|---|---|---|---|
-| link | full (one link, 4,096-cycle frames) | 23,578 | 3,280 µm² | +115.4 / +716.0 ps | +46.0 / +33.3 ps | 0, every net routed | `pnr UNIT=link` |
-| axi | full (no memory) | 30,874 after synthesis | | +5.2 ps at the floorplan, ideal clocks | not reached | not reached | `pnr UNIT=axi` |
-| share, and the other units | | not run | | | | | |
+| unit | size | cells | area | setup WC / BC | hold WC / BC | router DRC | time, memory | make target |
+|---|---|---|---|---|---|---|---|---|
+| link | one link, 4,096-cycle frames | 23,678 | 3,290 µm² | +99.0 / +684.0 ps | +27.9 / +25.2 ps | 0, every net routed | 106 min, 7.9 GB | `pnr UNIT=link` |
+| codec | encoder and decoder | 4,272 | 545 µm² | +45.2 / +245.3 ps | +9.5 / +19.5 ps | 0 | 12 min, 2.3 GB | `pnr UNIT=codec` |
+| xsched | 4,096-cycle frames | 5,201 | 712 µm² | +146.9 / +268.3 ps | +35.4 / +14.1 ps | 0 | 60 min, 2.5 GB | `pnr UNIT=xsched` |
+| arb | 3 groups | 11,300 | 1,507 µm² | −66.9 / +175.3 ps | 0.0 / 0.0 ps | 0 | 69 min, 4.0 GB | `pnr UNIT=arb` |
+| frame, scx, fault, regs, scrub | 4,096-cycle frames | not finished | | | | | started late, see `doc/units/layout.rst` | `pnr UNIT=...` |
+| share | 2^13 words, 4 macros | 22,481 after synthesis | | not reached | not reached | not reached | router killed for memory at 13.5 GB | `pnr UNIT=share` |
+| axi | one group | not run | | | | | | `pnr UNIT=axi` |
 
 Coverage per unit (`make coverage`, Verilator line points and branches, bound checkers
 and testbench code excluded, two exclusions listed in `dv/cover/exclusions.txt`):
@@ -167,15 +178,16 @@ and testbench code excluded, two exclusions listed in `dv/cover/exclusions.txt`)
 |---|---|---|
 | codec | 44/44 | 24/24 |
 | share | 84/84 | 47/47 |
-| axi | 179/179 | 158/158 |
-| link | 114/114 | 70/70 |
+| axi | 181/181 | 162/162 |
+| arb | 54/54 | 34/34 |
+| link | 117/117 | 72/72 |
 | xsched | 54/54 | 30/30 |
-| frame | 124/124 | 82/82 |
-| scx | 102/102 | 40/40 |
-| fault | 182/184 | 104/106 |
+| frame | 124/124 | 86/86 |
+| scx | 105/105 | 44/44 |
+| fault | 191/193 | 102/102 |
 | scrub | 41/41 | 52/52 |
-| regs | 161/161 | 38/38 |
-| top, packages, interfaces and synchronizers | 6/6 | 6/6 |
+| regs | 193/193 | 46/46 |
+| top, packages, interfaces and synchronizers | 9/9 | 8/8 |
 
 Proofs (`formal` in CI unless marked):
 
@@ -204,8 +216,9 @@ Proofs (`formal` in CI unless marked):
   because a link phase cannot be measured in one direction only and half a cycle is all
   `LINK_COMP` can remove. The frame testbench's two-faced channel does not play the moves
   that the model finds, and a fault-free marker lost to a CRC error (the narrow dead band
-  for one frame) is not modelled. The top-level runs stay under 2 cycles (2.81 at
-  4,096-cycle frames in release 1.0, 1.64 now). The start window (all fault-free channels
+  for one frame) is not modelled. The top-level runs stay under 2 cycles. With a silent
+  channel and link phases 0 and 0.95 the 4,096-cycle run gives 1.64 cycles, where the
+  whole-cycle codes of release 1.0 gave 2.81. The start window (all fault-free channels
   locked within 3 cycles) is shown by simulation only, and one late-join seed of the frame
   testbench with a two-faced channel takes 7.36 of the 8 allowed frames.
 - The read latency is proved unbounded only at the small sizes of the proof harness
@@ -215,16 +228,22 @@ Proofs (`formal` in CI unless marked):
   its induction did not close (stopped after 15 minutes with bitwuzla). The invariants
   it rests on are proved by induction at the package sizes outside CI. The concurrent
   form of the property runs in every top-level test.
-- Only the link has been laid out. Its run is clean, but the report check of that run
-  fails because an aborted restart overwrote the synthesis log, whose elapsed time the
-  check reads. A clean rerun takes about two hours and was not made. The AXI front end
-  was taken to the floorplan only, and the share array, the exchange and the smaller
-  units were not laid out. Hold is not checked on the paths between the receive clocks
-  and the core clock.
-- The gate-level netlist was synthesized from the RTL before this release's changes to
-  the fault policy, registers, scrubber and AXI front end. The gate-level tests run in
-  Icarus on a testbench of their own, because Verilator did not finish elaborating four
-  netlists.
+- Layout is incomplete. The link, codec and xsched layouts pass (xsched with the
+  command phase of the 8-word record). The arbiter misses setup by 66.9 ps at WC through
+  its push hazard comparators, in its first run and on the RTL before its last fix. The
+  share array's first run lost its detailed router to the memory limit beside another
+  layout, the frame clock, exchange, fault policy, registers and scrubber started too
+  late to finish, and the AXI front end was not laid out. Hold is not checked on
+  the paths between the receive clocks and the core clock.
+- Full-size synthesis at `Groups` = 3 misses the core clock by 152.9 ps on the path from
+  a group's write table through the arbiter's push hazard and push multiplexer into the
+  share write queue (one run). At `Groups` = 1 it meets it with +60.6 ps. The vote of the
+  agreed settings was timed only in these synthesis runs.
+- The gate-level netlist is of the RTL before the last arbiter fix, which by its design
+  changes nothing at one group but was not simulated as a netlist. The Icarus steps of
+  `make gls` were run by hand on that netlist after the package change that lets Icarus
+  read it. The gate-level tests run in Icarus on a testbench of their own, because
+  Verilator did not finish elaborating four netlists.
 - The decoder proofs with two or more erasures and with double errors did not finish
   within six minutes. These cases are covered by the codec testbench.
 - A data flit's CRC coset follows its slot modulo 4, so a net slip of four flits, or a
