@@ -154,14 +154,20 @@ flow's own sum of its steps, and memory its peak.
      - not reached
      - the detailed router was killed for lack of memory (13.5 GB at the peak, beside the
        link run) after 45 minutes, at 90% of its first pass
-   * - ``frame``, ``scx``, ``fault``, ``regs``, ``scrub``
+   * - ``frame``
      - 4,096-cycle frames
-     - 
-     - 
-     - 
-     - runs started late in the work on the final RTL of these units, and not finished
-       when these figures were taken (``frame`` in detailed routing, ``scx`` in
-       placement, the others queued behind them)
+     - 8,196, 985 µm²
+     - +205.7 / +366.1 ps
+     - +29.7 / +18.2 ps
+     - passes: 0 DRC violations, 21 minutes, 3.2 GB
+   * - ``scx``, ``fault``, ``regs``, ``scrub``
+     - 4,096-cycle frames
+     - ``scx`` 56,817 after synthesis
+     -
+     -
+     - started late on the final RTL of these units and not finished when these figures
+       were taken (``scx`` in detailed routing, ``regs`` in the flow, ``fault`` and
+       ``scrub`` queued)
    * - ``axi``
      - one group, no memory
      - not run

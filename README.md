@@ -150,7 +150,7 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 to 33.45 million (2^10 words) and 33.07 million (2^8 words, 1,024-cycle frames) | `coverage` (`top_scrub_cover`, `tb_scrub`) |
 | full-size synthesis, 2^19 words, slow corner before placement, `Groups` = 3 | no negative setup slack at 480 MHz | core clock −152.9 ps (a group's write table through the arbiter's push hazard into the share write queue), receive clocks +286.9 ps, crossings +254.8 ps; 325,538 cells with 256 macros, 901,523 µm² | `synth` |
 | the same, `Groups` = 1 | no negative setup slack at 480 MHz | core clock +60.6 ps, receive clocks +300.2 ps, crossings +254.8 ps; 257,042 cells, 892,155 µm²; port-to-port paths from `rst_ni` only, 200 ps at most | `synth LDR_GROUPS=1` |
-| setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by link, codec and xsched; arb −66.9 ps at WC; see the layout table | `pnr UNIT=...` |
+| setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by link, codec, frame and xsched; arb −66.9 ps at WC; see the layout table | `pnr UNIT=...` |
 | line and branch coverage, every unit and the block | 90% each | lines 1,197 of 1,199 (99.8%), branches 707 of 707 (100%); every unit at 99.0% or more (table below) | `coverage` |
 | test-plan cover points | every point hit | all 7 hit | `coverage` |
 | one-line RTL mutants | 30, at most two waived | 67 drawn over eleven units and 2 written by hand for the half-cycle frame clock, 4 removed (3 do not build, 1 line gone); of the 65 in the table 63 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
@@ -167,7 +167,8 @@ the flow's own figures, and `doc/units/layout.rst` gives the RTL of each run):
 | codec | encoder and decoder | 4,272 | 545 µm² | +45.2 / +245.3 ps | +9.5 / +19.5 ps | 0 | 12 min, 2.3 GB | `pnr UNIT=codec` |
 | xsched | 4,096-cycle frames | 5,201 | 712 µm² | +146.9 / +268.3 ps | +35.4 / +14.1 ps | 0 | 60 min, 2.5 GB | `pnr UNIT=xsched` |
 | arb | 3 groups | 11,300 | 1,507 µm² | −66.9 / +175.3 ps | 0.0 / 0.0 ps | 0 | 69 min, 4.0 GB | `pnr UNIT=arb` |
-| frame, scx, fault, regs, scrub | 4,096-cycle frames | not finished | | | | | started late, see `doc/units/layout.rst` | `pnr UNIT=...` |
+| frame | 4,096-cycle frames | 8,196 | 985 µm² | +205.7 / +366.1 ps | +29.7 / +18.2 ps | 0 | 21 min, 3.2 GB | `pnr UNIT=frame` |
+| scx, fault, regs, scrub | 4,096-cycle frames | not finished (scx has 56,817 cells after synthesis) | | | | | started late, see `doc/units/layout.rst` | `pnr UNIT=...` |
 | share | 2^13 words, 4 macros | 22,481 after synthesis | | not reached | not reached | not reached | router killed for memory at 13.5 GB | `pnr UNIT=share` |
 | axi | one group | not run | | | | | | `pnr UNIT=axi` |
 
@@ -228,12 +229,12 @@ Proofs (`formal` in CI unless marked):
   its induction did not close (stopped after 15 minutes with bitwuzla). The invariants
   it rests on are proved by induction at the package sizes outside CI. The concurrent
   form of the property runs in every top-level test.
-- Layout is incomplete. The link, codec and xsched layouts pass (xsched with the
+- Layout is incomplete. The link, codec, frame and xsched layouts pass (xsched with the
   command phase of the 8-word record). The arbiter misses setup by 66.9 ps at WC through
   its push hazard comparators, in its first run and on the RTL before its last fix. The
   share array's first run lost its detailed router to the memory limit beside another
-  layout, the frame clock, exchange, fault policy, registers and scrubber started too
-  late to finish, and the AXI front end was not laid out. Hold is not checked on
+  layout, the exchange, fault policy, registers and scrubber started too late to
+  finish, and the AXI front end was not laid out. Hold is not checked on
   the paths between the receive clocks and the core clock.
 - Full-size synthesis at `Groups` = 3 misses the core clock by 152.9 ps on the path from
   a group's write table through the arbiter's push hazard and push multiplexer into the
