@@ -6,7 +6,20 @@ interface ldr_cfg_if;
   logic [NumLinks-1:0][LinkCompW-1:0]   link_comp;  // link-delay compensation, half cycles
   logic                                 scrub_en;
   logic [3:0]                           rebuild_rate;  // schedule setting, 0 is no rebuild slots
+  logic                                 narrow_band;  // agreed, locked dead band
 
-  modport src(output exclude, output link_comp, output scrub_en, output rebuild_rate);
-  modport dst(input exclude, input link_comp, input scrub_en, input rebuild_rate);
+  modport src(
+      output exclude,
+      output link_comp,
+      output scrub_en,
+      output rebuild_rate,
+      output narrow_band
+  );
+  modport dst(
+      input exclude,
+      input link_comp,
+      input scrub_en,
+      input rebuild_rate,
+      input narrow_band
+  );
 endinterface

@@ -218,7 +218,8 @@ package ldr_pkg;
 
   // agreed policy settings, record words 8 and 9
   typedef struct packed {
-    logic [20:0]          spare;  // zero
+    logic [19:0]          spare;  // zero
+    logic                 narrow_band;  // locked dead band for link phases near a step
     logic [7:0]           start_watchdog;  // frames
     logic [7:0]           cmd_watchdog;  // frames
     logic [3:0]           accuse_window;  // window of 2**w frames
@@ -228,8 +229,9 @@ package ldr_pkg;
     logic                 scrub_en;
   } settings_t;
 
-  // spare, start and command watchdogs, accusation window and threshold, rebuild rate, scrub
-  localparam settings_t SettingsReset = {21'd0, 8'd4, 8'd4, 4'd4, 16'd16, 4'd6, 2'd0, 1'b1};
+  // spare, band, start and command watchdogs, accusation window and threshold, rebuild rate,
+  // scrub
+  localparam settings_t SettingsReset = {20'd0, 1'b0, 8'd4, 8'd4, 4'd4, 16'd16, 4'd6, 2'd0, 1'b1};
 
   // record of one source, words 0 to 9 from the low end
   typedef struct packed {

@@ -13,6 +13,7 @@ interface ldr_regcfg_if;
   logic [3:0]                            accuse_window;  // window of 2**w frames
   logic [7:0]                            cmd_watchdog;  // frames
   logic [7:0]                            start_watchdog;  // frames
+  logic                                  narrow_band;  // locked dead band of the frame clock
   logic [NumChannels-1:0][IrqW-1:0]      irq_enable;  // per source and request
 
   // command register write, one active cycle, not committed at an edge
@@ -29,6 +30,7 @@ interface ldr_regcfg_if;
       output accuse_window,
       output cmd_watchdog,
       output start_watchdog,
+      output narrow_band,
       output irq_enable,
       output cmd_write,
       output cmd_word
@@ -44,6 +46,7 @@ interface ldr_regcfg_if;
       input accuse_window,
       input cmd_watchdog,
       input start_watchdog,
+      input narrow_band,
       input irq_enable,
       input cmd_write,
       input cmd_word

@@ -328,6 +328,7 @@ module ldr_regs
   assign regcfg.accuse_window = agreed_q.accuse_window;
   assign regcfg.cmd_watchdog = agreed_q.cmd_watchdog;
   assign regcfg.start_watchdog = agreed_q.start_watchdog;
+  assign regcfg.narrow_band = agreed_q.narrow_band;
 
   // The schedule looks ahead into the next frame and adds the edge itself.
   assign regcfg.rebuild_rate = next_q.rebuild_rate;

@@ -315,6 +315,7 @@ module ldr_top
   assign cfg.exclude = fstat.exclude;
   assign cfg.link_comp = regcfg.link_comp;
   assign cfg.scrub_en = regcfg.scrub_en;
+  assign cfg.narrow_band = regcfg.narrow_band;
   assign cfg.rebuild_rate = fstat.rebuild_active ? regcfg.rebuild_rate : '0;
 
   // SCRUB AND REBUILD

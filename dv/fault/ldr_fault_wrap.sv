@@ -141,6 +141,7 @@ module ldr_fault_wrap
   assign regcfg.scrub_en = scrub_en_i;
   assign regcfg.scrub_period = scrub_period_i;
   assign regcfg.rebuild_rate = '0;
+  assign regcfg.narrow_band = 1'b0;
   assign regcfg.accuse_threshold = accuse_threshold_i;
   assign regcfg.accuse_window = accuse_window_i;
   assign regcfg.cmd_watchdog = cmd_watchdog_i;
@@ -186,7 +187,8 @@ module ldr_fault_wrap
                             scrub_mon.wr_ready, scrub_mon.wr_addr, scrub_mon.wr_share,
                             scrub_mon.wr_writeback, scrub_mon.wr_stamp, rebuild_mon.rd_stamp,
                             rebuild_mon.wr_valid, rebuild_mon.wr_ready, rebuild_mon.wr_addr,
-                            rebuild_mon.wr_share, rebuild_mon.wr_writeback, rebuild_mon.wr_stamp};
+                            rebuild_mon.wr_share, rebuild_mon.wr_writeback, rebuild_mon.wr_stamp,
+                            regcfg.narrow_band};
 
   ldr_fault #(
       .FrameCycles(FrameCycles),

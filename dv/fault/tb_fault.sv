@@ -130,6 +130,7 @@ module tb_fault;
     assign regcfg.scrub_en = scrub_en;
     assign regcfg.scrub_period = scrub_period;
     assign regcfg.rebuild_rate = 4'd1;
+    assign regcfg.narrow_band = 1'b0;
     assign regcfg.accuse_threshold = accuse_threshold;
     assign regcfg.accuse_window = accuse_window;
     assign regcfg.cmd_watchdog = cmd_watchdog;

@@ -35,6 +35,7 @@ module ldr_frame_rec_tb;
   assign cfg.link_comp = {NumLinks{LinkCompReset}};
   assign cfg.scrub_en = 1'b0;
   assign cfg.rebuild_rate = '0;
+  assign cfg.narrow_band = 1'b0;
 
   for (genvar l = 0; l < NumLinks; l++) begin : g_link
     assign mk[l].arrive = arrive[l];

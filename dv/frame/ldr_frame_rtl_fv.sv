@@ -42,6 +42,7 @@ module ldr_frame_rtl_fv
   assign cfg.link_comp = {NumLinks{LinkCompReset}};
   assign cfg.scrub_en = 1'b0;
   assign cfg.rebuild_rate = '0;
+  assign cfg.narrow_band = 1'b0;
 
   assign marker0.arrive = arrive_i[0];
   assign marker0.early = early_i[0];

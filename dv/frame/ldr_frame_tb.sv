@@ -192,6 +192,7 @@ module ldr_frame_tb;
     assign cfg.link_comp = {NumLinks{LinkCompReset}};
     assign cfg.scrub_en = 1'b0;
     assign cfg.rebuild_rate = '0;
+    assign cfg.narrow_band = 1'b0;
 
     initial begin
       clk[k]   = 1'b0;

@@ -159,6 +159,7 @@ module tb_scrub;
   assign regcfg.scrub_en = scrub_en;
   assign regcfg.scrub_period = scrub_period;
   assign regcfg.rebuild_rate = 4'(rate_cur);
+  assign regcfg.narrow_band = 1'b0;
   assign regcfg.accuse_threshold = '0;
   assign regcfg.accuse_window = '0;
   assign regcfg.cmd_watchdog = '0;

@@ -74,6 +74,7 @@ module ldr_xsched_wrap
   assign cfg.link_comp = '0;
   assign cfg.scrub_en = 1'b0;
   assign cfg.rebuild_rate = rebuild_rate_i;
+  assign cfg.narrow_band = 1'b0;
   assign share_rd.valid = share_valid_i;
   assign share_rd.data = share_i;
   assign cmd.tx_word = cmd_tx_word_i;

@@ -524,6 +524,7 @@ module tb_xsched;
     cfg.link_comp = '0;
     cfg.scrub_en = 1'b0;
     cfg.rebuild_rate = '0;
+    cfg.narrow_band = 1'b0;
     share_rd.valid = 1'b0;
     share_rd.data = '0;
     cmd.tx_word = '0;
