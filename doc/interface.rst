@@ -279,17 +279,22 @@ other cycle. A transfer with its setup phase in cycle ``S`` therefore completes 
 ``GROUPS`` reads the ``Groups`` parameter of the build. The reset column of the table
 gives the value of the default build (one group).
 
-Configuration registers (RW, ``0x040`` to ``0x054``) are written into shadow registers
+Configuration registers (RW, ``0x040`` to ``0x058``) are written into shadow registers
 and read back from them, so a read returns the last value written even before it is
 committed. At the end of the last slot of every frame the shadows are committed. A write
 in frame ``n``, the last slot included, is committed at the edge that ends frame ``n``.
 
 * ``LINK_COMP`` and ``IRQ_SOURCE_ENABLE`` take effect from slot 0 of frame ``n + 1``.
-* ``SCRUB``, ``REBUILD_RATE``, ``ACCUSE`` and ``WATCHDOG`` are policy settings. Their
-  committed values are sent in the record of frame ``n + 1``, and the bitwise majority
-  of the channels that have run since the last restart or power-up start takes effect
-  at the start of frame ``n + 2`` in every channel. The rule and the voters are given in
-  :doc:`specification`, section Agreed policy settings.
+* ``SCRUB``, ``REBUILD_RATE``, ``ACCUSE``, ``WATCHDOG`` and ``FRAME_BAND`` are policy
+  settings. Their committed values are sent in the record of frame ``n + 1``, and the
+  bitwise majority of the channels that have run since the last restart or power-up
+  start takes effect at the start of frame ``n + 2`` in every channel. The rule and the
+  voters are given in :doc:`specification`, section Agreed policy settings.
+
+``FRAME_BAND.NARROW`` selects the dead band of the locked frame clock. The wide band (0,
+the reset value) holds the skew bound at every link phase. The narrow band (1) holds it
+only for link phases near a half-cycle step of ``LINK_COMP``, as given in
+:doc:`specification`, section Frame skew bound.
 
 A write to ``CMD`` passes the command word, with its reserved bits zero, to the command
 phase in the first cluster cycle after the PREADY cycle. It is not held for an edge.
@@ -355,7 +360,7 @@ write-back count of every channel at its edge, so the counts start again from ze
    * - ``0x004``
      - ``VERSION``
      - RO
-     - ``0x00010001``
+     - ``0x00010002``
      - Register map version.
 
        * ``15:0`` ``MINOR`` minor version
@@ -417,6 +422,13 @@ write-back count of every channel at its edge, so the counts start again from ze
        * ``15:8`` ``SOURCE1`` requests of source channel 1
        * ``23:16`` ``SOURCE2`` requests of source channel 2
        * ``31:24`` ``SOURCE3`` requests of source channel 3
+   * - ``0x058``
+     - ``FRAME_BAND``
+     - RW
+     - ``0x00000000``
+     - Locked dead band of the frame clock.
+
+       * ``0`` ``NARROW`` narrow dead band when set, wide band when clear
    * - ``0x080``
      - ``CMD``
      - RW

@@ -771,7 +771,7 @@ record words 8 and 9 of every frame, and every channel decides with the bitwise 
 of the delivered settings. A joiner therefore uses its peers' settings from the edge
 after its first delivery, and a change the peers make after the join reaches the joiner at the same
 edge. The covered fields and their place in ``ldr_pkg::settings_t`` are listed below.
-Record bit ``256 + b`` carries settings bit ``b``, and bits 63..43 are zero.
+Record bit ``256 + b`` carries settings bit ``b``, and bits 63..44 are zero.
 
 .. list-table::
    :header-rows: 1
@@ -808,6 +808,10 @@ Record bit ``256 + b`` carries settings bit ``b``, and bits 63..43 are zero.
      - ``start_watchdog``
      - 42..35
      - power-up start
+   * - ``FRAME_BAND.NARROW``
+     - ``narrow_band``
+     - 43
+     - locked dead band of the frame clock
 
 The other writable registers are not covered.
 

@@ -23,7 +23,7 @@ module ldr_regs
   localparam int unsigned IrqStatusW = IrqW + 5;
   localparam int unsigned SubW = $clog2(NumChannels * ReportSlices);
   localparam logic [ApbDataW-1:0] IdValue = 32'h4c44_5243;
-  localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0001;
+  localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0002;
 
   typedef logic [ApbAddrW-1:0] addr_t;
   typedef logic [ApbDataW-1:0] data_t;
@@ -40,6 +40,7 @@ module ldr_regs
   localparam addr_t AddrAccuse = 12'h04c;
   localparam addr_t AddrWatchdog = 12'h050;
   localparam addr_t AddrIrqSourceEnable = 12'h054;
+  localparam addr_t AddrFrameBand = 12'h058;
   localparam addr_t AddrCmd = 12'h080;
   localparam addr_t AddrCmdStatus = 12'h084;
   localparam addr_t AddrIrqStatus = 12'h0c0;
@@ -64,6 +65,7 @@ module ldr_regs
     RegAccuse,
     RegWatchdog,
     RegIrqSourceEnable,
+    RegFrameBand,
     RegCmd,
     RegCmdStatus,
     RegIrqStatus,
@@ -132,6 +134,7 @@ module ldr_regs
         AddrAccuse: result.reg_id = RegAccuse;
         AddrWatchdog: result.reg_id = RegWatchdog;
         AddrIrqSourceEnable: result.reg_id = RegIrqSourceEnable;
+        AddrFrameBand: result.reg_id = RegFrameBand;
         AddrCmd: result.reg_id = RegCmd;
         AddrCmdStatus: result.reg_id = RegCmdStatus;
         AddrIrqStatus: result.reg_id = RegIrqStatus;
@@ -147,8 +150,8 @@ module ldr_regs
       result.reg_id = RegNone;
     end
     result.writable = result.reg_id inside {RegLinkComp, RegScrub, RegRebuildRate, RegAccuse,
-                                            RegWatchdog, RegIrqSourceEnable, RegCmd,
-                                            RegIrqStatus, RegIrqEnable};
+                                            RegWatchdog, RegIrqSourceEnable, RegFrameBand,
+                                            RegCmd, RegIrqStatus, RegIrqEnable};
     return result;
   endfunction
 
@@ -237,6 +240,7 @@ module ldr_regs
           shadow_next.settings.start_watchdog = wdata[15:8];
         end
         RegIrqSourceEnable: shadow_next.irq_enable = wdata;
+        RegFrameBand: shadow_next.settings.narrow_band = wdata[0];
         default: ;
       endcase
     end
@@ -517,6 +521,7 @@ module ldr_regs
         rdata[15:8] = shadow_q.settings.start_watchdog;
       end
       RegIrqSourceEnable: rdata = shadow_q.irq_enable;
+      RegFrameBand: rdata[0] = shadow_q.settings.narrow_band;
       RegCmd: rdata = cmd_q;
       RegCmdStatus: begin
         rdata[0] = fstat.cmd_busy;

@@ -136,6 +136,7 @@ module ldr_regs_fv
       .accuse_window_o   (),
       .cmd_watchdog_o    (),
       .start_watchdog_o  (),
+      .narrow_band_o     (),
       .irq_enable_o      (),
       .cmd_write_o       (),
       .cmd_word_o        (),

@@ -57,6 +57,7 @@ module ldr_regs_wrap
     output logic      [            3:0]                accuse_window_o,
     output logic      [            7:0]                cmd_watchdog_o,
     output logic      [            7:0]                start_watchdog_o,
+    output logic                                       narrow_band_o,
     output logic      [NumChannels-1:0][     IrqW-1:0] irq_enable_o,
     output logic                                       cmd_write_o,
     output cmd_word_t                                  cmd_word_o,
@@ -144,6 +145,7 @@ module ldr_regs_wrap
   assign accuse_window_o = regcfg.accuse_window;
   assign cmd_watchdog_o = regcfg.cmd_watchdog;
   assign start_watchdog_o = regcfg.start_watchdog;
+  assign narrow_band_o = regcfg.narrow_band;
   assign irq_enable_o = regcfg.irq_enable;
   assign cmd_write_o = regcfg.cmd_write;
   assign cmd_word_o = regcfg.cmd_word;

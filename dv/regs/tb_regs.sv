@@ -43,7 +43,7 @@ module tb_regs
 
   function automatic void build_map();
     add("ID", 'h000, 1, Ro, 0, 32'h4c44_5243, '1);
-    add("VERSION", 'h004, 1, Ro, 0, 32'h0001_0001, '1);
+    add("VERSION", 'h004, 1, Ro, 0, 32'h0001_0002, '1);
     add("GROUPS", 'h008, 1, Ro, 0, 32'h0000_0001, 32'h0000_0003);
     add("LINK_COMP", 'h040, 1, Rw, 0, 32'h0022_2222, 32'h007f_7f7f);
     add("SCRUB", 'h044, 1, Rw, 0, 32'h0000_0001, 32'h0000_0031);
@@ -51,6 +51,7 @@ module tb_regs
     add("ACCUSE", 'h04c, 1, Rw, 0, 32'h0004_0010, 32'h000f_ffff);
     add("WATCHDOG", 'h050, 1, Rw, 0, 32'h0000_0404, 32'h0000_ffff);
     add("IRQ_SOURCE_ENABLE", 'h054, 1, Rw, 0, 32'hffff_ffff, 32'hffff_ffff);
+    add("FRAME_BAND", 'h058, 1, Rw, 0, 32'h0, 32'h0000_0001);
     add("CMD", 'h080, 1, Rw, 0, 32'h0, CmdMask);
     add("CMD_STATUS", 'h084, 1, Ro, 1, 32'h0, 32'h0000_ff03);
     add("IRQ_STATUS", 'h0c0, 1, W1c, 0, 32'h0, IrqBits);
@@ -120,6 +121,7 @@ module tb_regs
   logic [3:0] accuse_window;
   logic [7:0] cmd_watchdog;
   logic [7:0] start_watchdog;
+  logic narrow_band;
   logic [NumChannels-1:0][IrqW-1:0] irq_enable;
   logic cmd_write;
   cmd_word_t cmd_word;
@@ -172,6 +174,7 @@ module tb_regs
       .accuse_window_o   (accuse_window),
       .cmd_watchdog_o    (cmd_watchdog),
       .start_watchdog_o  (start_watchdog),
+      .narrow_band_o     (narrow_band),
       .irq_enable_o      (irq_enable),
       .cmd_write_o       (cmd_write),
       .cmd_word_o        (cmd_word),
@@ -211,6 +214,14 @@ module tb_regs
   bit events_on = 1'b1;
   bit deliver_on = 1'b1;
   int irq_rate = 4;
+
+  // Directed band vote. The delivery of band_frame carries band_bits with only band_voters
+  // voting, and every other delivery carries band_hold from four voters.
+  bit band_forced = 1'b0;
+  logic [FrameNumW-1:0] band_frame;
+  logic [NumChannels-1:0] band_bits;
+  logic [NumChannels-1:0] band_voters;
+  bit band_hold;
 
   // Settings of the channels differ from a common value in a few bits, so that majorities,
   // ties and unanimous votes all occur.
@@ -320,6 +331,26 @@ module tb_regs
       if ($urandom_range(0, 7) == 0) begin
         for (int c = 0; c < NumChannels; c++) agree_rec[c].health.cluster_hold = 1'b1;
       end
+      if (band_forced) begin
+        for (int c = 0; c < NumChannels; c++) begin
+          bit votes;
+          int which;
+          votes = frame != band_frame || band_voters[c];
+          which = $urandom_range(0, 2);
+          agree_rec[c].settings.narrow_band = frame == band_frame ? band_bits[c] : band_hold;
+          agree_rec[c].health.started = 1'b1;
+          agree_rec[c].health.adopted = 1'b1;
+          agree_rec[c].health.cluster_hold = 1'b0;
+          // a non-voter fails one of the three conditions
+          if (!votes) begin
+            case (which)
+              0: agree_rec[c].health.started = 1'b0;
+              1: agree_rec[c].health.adopted = 1'b0;
+              default: agree_rec[c].health.cluster_hold = 1'b1;
+            endcase
+          end
+        end
+      end
     end
   end
 
@@ -345,14 +376,16 @@ module tb_regs
   int access_cycles;  // active cycles of the open access phase without PREADY
   logic [31:0] read_before;  // read value in the previous active cycle
   int handshake_slot;
+  logic [FrameNumW-1:0] handshake_frame;
 
   function automatic bit is_config(int offset);
-    return offset >= 'h040 && offset <= 'h054;
+    return offset >= 'h040 && offset <= 'h058;
   endfunction
 
   // Register fields of the settings, as the interface page places them.
   function automatic settings_t settings_of(input logic [31:0] scrub, input logic [31:0] rate,
-                                            input logic [31:0] accuse, input logic [31:0] watchdog);
+                                            input logic [31:0] accuse, input logic [31:0] watchdog,
+                                            input logic [31:0] band);
     settings_t value;
     value = '0;
     value.scrub_en = scrub[0];
@@ -362,12 +395,13 @@ module tb_regs
     value.accuse_window = accuse[19:16];
     value.cmd_watchdog = watchdog[7:0];
     value.start_watchdog = watchdog[15:8];
+    value.narrow_band = band[0];
     return value;
   endfunction
 
   function automatic settings_t reset_settings();
     return settings_of(map[find('h044)].reset, map[find('h048)].reset, map[find('h04c)].reset,
-                       map[find('h050)].reset);
+                       map[find('h050)].reset, map[find('h058)].reset);
   endfunction
 
   // Voters show started, adopted and no cluster hold. A bit follows the larger side and
@@ -479,7 +513,8 @@ module tb_regs
       if (link_comp[l] != lc[8*l+:LinkCompW])
         fail($sformatf("link_comp[%0d] %0d", l, link_comp[l]));
     end
-    own = settings_of(committed['h044], committed['h048], committed['h04c], committed['h050]);
+    own = settings_of(committed['h044], committed['h048], committed['h04c], committed['h050],
+                      committed['h058]);
     if (own_settings != own) fail($sformatf("own settings %016h, expected %016h", own_settings, own));
     if (scrub_en != agreed_settings.scrub_en || scrub_period != agreed_settings.scrub_period)
       fail("scrub fields");
@@ -490,6 +525,7 @@ module tb_regs
     if (cmd_watchdog != agreed_settings.cmd_watchdog ||
         start_watchdog != agreed_settings.start_watchdog)
       fail("watchdog fields");
+    if (narrow_band != agreed_settings.narrow_band) fail("narrow_band");
     if (irq_enable != committed['h054]) fail("irq_enable");
   endtask
 
@@ -529,7 +565,10 @@ module tb_regs
         fail($sformatf("read 0x%03h gave %08h, expected %08h", paddr, prdata, read_before));
       if (handshake && error && prdata != '0) fail("error response with data");
       if (handshake && !pwrite && !error) reads_checked++;
-      if (handshake) handshake_slot = slot;
+      if (handshake) begin
+        handshake_slot  = slot;
+        handshake_frame = frame;
+      end
       if (error) errors_seen++;
 
       // configuration, command pulse and interrupt line
@@ -814,6 +853,84 @@ module tb_regs
     $display("PASS regs_commit");
   endtask
 
+  // FRAME_BAND through write, commit, vote and effect. Each case writes NARROW in frame n
+  // and sets the records delivered in frame n + 1. Expected values are worked out by hand
+  // from the vote rule. More ones than zeros among the voters gives 1, and anything else,
+  // a tie or no voter included, gives the reset value 0.
+  typedef struct {
+    logic [NumChannels-1:0] voters;
+    logic [NumChannels-1:0] bits;
+    bit written;
+    bit expected;
+  } band_case_t;
+
+  task automatic test_frame_band();
+    band_case_t cases[$];
+    int targets[3];
+    bit own_before;
+    logic [FrameNumW-1:0] written_frame;
+    cases = '{
+        '{4'b1111, 4'b1111, 1'b1, 1'b1},  // unanimous
+        '{4'b1111, 4'b0111, 1'b1, 1'b1},  // three to one
+        '{4'b1111, 4'b0011, 1'b1, 1'b0},  // tie of four
+        '{4'b1111, 4'b1111, 1'b0, 1'b1},  // own write not carried by the records
+        '{4'b1111, 4'b0001, 1'b0, 1'b0},  // one to three
+        '{4'b0111, 4'b0110, 1'b1, 1'b1},  // two to one among three voters
+        '{4'b0011, 4'b0001, 1'b1, 1'b0},  // tie of two
+        '{4'b0000, 4'b1111, 1'b1, 1'b0},  // no voter
+        '{4'b0100, 4'b0100, 1'b1, 1'b1},  // one voter
+        '{4'b0011, 4'b1100, 1'b1, 1'b0}  // ones only from non-voters
+    };
+    targets = '{FrameCycles / 2, LastSlot, 0};
+
+    // reset value in force
+    band_forced = 1'b1;
+    band_hold = 1'b0;
+    band_frame = frame - 1'b1;
+    apb_write('h058, 32'h0, result);
+    expect_result("FRAME_BAND write", result, ApbOkay);
+    wait_frames(3);
+    if (narrow_band || own_settings.narrow_band) fail("band not at its reset value");
+    own_before = 1'b0;
+
+    foreach (cases[k]) begin
+      align_handshake(targets[k%3]);
+      apb_write('h058, ($urandom & 32'hffff_fffe) | 32'(cases[k].written), result);
+      expect_result("FRAME_BAND write", result, ApbOkay);
+      written_frame = handshake_frame;
+      band_frame = written_frame + 1'b1;
+      band_voters = cases[k].voters;
+      band_bits = cases[k].bits;
+
+      // read back, before the edge except after a last-slot write
+      apb_read('h058, value, result);
+      expect_result("FRAME_BAND read", result, ApbOkay);
+      if (value != 32'(cases[k].written))
+        fail($sformatf("FRAME_BAND case %0d read %08h", k, value));
+
+      // committed at the edge that ends frame n, in force from the edge that ends n + 1
+      while (!(active && slot == '0 && frame == FrameNumW'(written_frame + 2))) begin
+        if (active && frame == written_frame && own_settings.narrow_band != own_before)
+          fail($sformatf("FRAME_BAND case %0d committed before the edge", k));
+        if (active && frame == band_frame) begin
+          if (own_settings.narrow_band != cases[k].written)
+            fail($sformatf("FRAME_BAND case %0d not committed at the edge", k));
+          if (narrow_band != band_hold)
+            fail($sformatf("FRAME_BAND case %0d in force before the second edge", k));
+        end
+        @(posedge clk);
+        #2;
+      end
+      if (narrow_band != cases[k].expected)
+        fail($sformatf(
+             "FRAME_BAND case %0d: band %0d, expected %0d", k, narrow_band, cases[k].expected));
+      own_before = cases[k].written;
+      band_hold  = cases[k].expected;
+    end
+    band_forced = 1'b0;
+    $display("PASS regs_frame_band");
+  endtask
+
   task automatic test_command();
     int start_count;
     start_count = cmd_pulses;
@@ -1011,6 +1128,7 @@ module tb_regs
     test_read_write();
     test_errors();
     test_commit();
+    test_frame_band();
     test_command();
     test_interrupts();
     test_agreed_copies();
