@@ -66,7 +66,7 @@ low from the first cycle of a core reset. PSEL and PENABLE are left out of PREAD
 PSLVERR, so no input port reaches them except ``rst_ni``. An APB master keeps both high
 until PREADY, and they held the stage counter through decode and read, so this changes
 no cycle. The write itself still needs PSEL and PENABLE in the respond cycle. Two wait
-states keep the address decode and the 89-word read multiplexer in separate register
+states keep the address decode and the 94-word read multiplexer in separate register
 stages at 480 MHz.
 
 Configuration and commands
@@ -80,21 +80,45 @@ which only a core reset loads with the reset value, so a restart never moves a f
 edge. The rest (``settings_t`` and ``IRQ_SOURCE_ENABLE``) is loaded with the reset
 values by a core reset or a restart (its slot-0 cycle).
 
+The policy registers map onto ``settings_t`` as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - ``settings_t`` fields
+     - agreed output
+   * - ``SCRUB``
+     - ``scrub_en``, ``scrub_period``
+     - ``regcfg.scrub_en``, ``regcfg.scrub_period``
+   * - ``REBUILD_RATE``
+     - ``rebuild_rate``
+     - ``regcfg.rebuild_rate`` (from ``next_q``)
+   * - ``ACCUSE``
+     - ``accuse_threshold``, ``accuse_window``
+     - ``regcfg.accuse_threshold``, ``regcfg.accuse_window``
+   * - ``WATCHDOG``
+     - ``cmd_watchdog``, ``start_watchdog``
+     - ``regcfg.cmd_watchdog``, ``regcfg.start_watchdog``
+   * - ``FRAME_BAND``
+     - ``narrow_band``
+     - ``regcfg.narrow_band``, to the frame clock through ``cfg.narrow_band``
+
 The committed ``settings_t`` goes out on ``regcfg.own_settings`` and travels in record
 words 8 and 9. At ``agree.valid`` the unit votes the four delivered settings words into
 ``next_q``. A channel votes when its delivered health word shows ``started`` and
 ``adopted`` with ``cluster_hold`` clear, and each bit takes the larger side, or the reset
 value on a tie or with no voters. In the last slot ``next_q`` moves into ``agreed_q`` and
-returns to the reset values, so a frame without a delivery votes as an empty set. The
-agreed outputs (``scrub_en``, ``scrub_period``, ``accuse_threshold``, ``accuse_window``,
-``cmd_watchdog``, ``start_watchdog``) come from ``agreed_q``. ``regcfg.rebuild_rate``
+returns to the reset values, so a frame without a delivery votes as an empty set. Every
+agreed output comes from ``agreed_q`` except ``regcfg.rebuild_rate``, which
 comes from ``next_q`` instead, because the schedule reads the next frame's rate ahead of
 the edge and loads it in the last slot itself. A restart loads the reset values into
 both. The vote is a 4-input count per bit, taken from the registered agreed records, and
 is registered once.
 
 Reset values are those of the register table. We chose 6 for ``REBUILD_RATE``, 16 for the
-accusation threshold, a window of 2^4 frames and 4 frames for both watchdogs.
+accusation threshold, a window of 2^4 frames, 4 frames for both watchdogs and the wide
+dead band, which holds the frame skew bound at every link phase.
 
 A write to ``CMD`` stores the word with its reserved bits cleared and raises
 ``regcfg.cmd_write`` in the next active cycle. The pulse is gated with ``tbase.active``,
@@ -155,6 +179,15 @@ on a command pulse, both checking that ``LINK_COMP`` keeps its written value), a
 reset with PSEL held high, and a core reset in mid-transfer followed by an access from
 the first cycle after it. A random phase then mixes mapped
 and unmapped accesses with random strobes and protection.
+
+The ``FRAME_BAND`` test writes ``NARROW`` in frame ``n``, with the handshake in
+mid-frame, in the last slot or in slot 0, and chooses the records delivered in frame
+``n + 1``. It checks the read-back before the edge, ``own_settings.narrow_band`` from the
+edge that ends frame ``n``, and ``regcfg.narrow_band`` unchanged through frame ``n + 1``
+and equal to the vote from slot 0 of frame ``n + 2``. Ten cases cover four, three, two,
+one and no voters, majorities both ways, ties of four and of two, ones sent only by
+non-voters, and an own write that the delivered records do not carry. Their expected
+values are written by hand from the vote rule, apart from the model.
 
 .. list-table::
    :header-rows: 1
