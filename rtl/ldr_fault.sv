@@ -635,6 +635,7 @@ module ldr_fault
           link_stat1.aligned,
           link_stat2.aligned,
           regcfg.link_comp,
+          regcfg.narrow_band,
           regcfg.own_settings,
           regcfg.rebuild_rate,
           regcfg.irq_enable,

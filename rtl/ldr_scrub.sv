@@ -265,6 +265,7 @@ module ldr_scrub
           res.syndrome,
           res.erase,
           regcfg.link_comp,
+          regcfg.narrow_band,
           regcfg.rebuild_rate,
           regcfg.accuse_threshold,
           regcfg.accuse_window,

@@ -308,6 +308,7 @@ module ldr_scx
     fstat.ev_rebuild_done,
     fstat.ev_cmd_done,
     regcfg.link_comp,
+    regcfg.narrow_band,
     regcfg.scrub_en,
     regcfg.scrub_period,
     regcfg.rebuild_rate,

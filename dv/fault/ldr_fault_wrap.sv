@@ -187,8 +187,7 @@ module ldr_fault_wrap
                             scrub_mon.wr_ready, scrub_mon.wr_addr, scrub_mon.wr_share,
                             scrub_mon.wr_writeback, scrub_mon.wr_stamp, rebuild_mon.rd_stamp,
                             rebuild_mon.wr_valid, rebuild_mon.wr_ready, rebuild_mon.wr_addr,
-                            rebuild_mon.wr_share, rebuild_mon.wr_writeback, rebuild_mon.wr_stamp,
-                            regcfg.narrow_band};
+                            rebuild_mon.wr_share, rebuild_mon.wr_writeback, rebuild_mon.wr_stamp};
 
   ldr_fault #(
       .FrameCycles(FrameCycles),
