@@ -12,6 +12,8 @@ module ldr_frame_tb;
   localparam longint NominalFs = 2083333;  // 480 MHz
   localparam int LinkDelay = int'(LinkCompReset) / 2;
   localparam real SpreadLimit = 3.0;
+  localparam real WindowCycles = real'(MeasWindow);
+  localparam real SteerMargin = 0.08;  // cycles beyond a code step, above the synchronizer window
   localparam int SyncLimitFrames = 8;
   localparam int WatchdogFrames = 64;
 
@@ -25,7 +27,8 @@ module ldr_frame_tb;
   typedef enum int {
     AttackRandom,
     AttackSpread,
-    AttackCircle
+    AttackCircle,
+    AttackOvertake
   } attack_e;
 
   typedef struct {
@@ -38,6 +41,7 @@ module ldr_frame_tb;
   } event_t;
 
   string                                 scenario;
+  string                                 run_name;
   int                                    seed;
   int                                    run_frames;
   fault_e                                fault_mode;
@@ -56,6 +60,19 @@ module ldr_frame_tb;
   bit                                    trace;
   int                                    trace_ch;
 
+  // LIMITS AND ATTACK SETTINGS
+  real                                   bound;
+  real                                   phase3;
+  bit                                    narrow;
+  bit                                    check3;
+  real                                   limit;
+  bit                                    expect_exceed;
+  bit                                    steer;
+  int                                    drop_every;
+  int                                    reach;
+  int                                    stretch_code;
+  int                                    shrink_code;
+
   // CHANNEL SIGNALS
   logic       [NumCh-1:0]                clk;
   logic       [NumCh-1:0]                rst_n;
@@ -73,9 +90,22 @@ module ldr_frame_tb;
 
   event_t                                queue           [NumCh] [NumLinks] [$];
 
+  // CLOCK STATE
+  // The period may change at a rising edge, which then becomes anchor 0 of the clock. Anchor 1
+  // is the one before, so that half-cycle edges shortly before a change are still found.
+  longint                                cycle_index     [NumCh];
+  bit                                    reanchor        [NumCh];
+  longint                                rise_fs         [NumCh];
+  longint                                prev_rise_fs    [NumCh];
+  longint                                next_period_fs  [NumCh];
+  longint                                anchor_fs       [NumCh] [       2];
+  longint                                anchor_cycle    [NumCh] [       2];
+  longint                                anchor_period   [NumCh] [       2];
+
   // MEASUREMENT STATE
   bit         [NumCh-1:0]                good;
   longint                                edge_time       [NumCh] [int];
+  longint                                edge_cycle      [NumCh] [int];
   longint                                last_edge_time  [NumCh];
   int                                    last_frame      [NumCh];
   bit         [NumCh-1:0]                seen_edge;
@@ -92,10 +122,20 @@ module ldr_frame_tb;
   bit                                    join_done;
   bit                                    started_late;
   bit                                    stopped_late;
+  int                                    overtake_from;
+  int                                    exceed_frame;
+  int                                    dropped;
+  event                                  frame_complete;
+  int                                    complete_frame;
 
   // CONFIGURATION
   function automatic longint period_of(int ppm_value);
     return NominalFs + (NominalFs * ppm_value) / 1000000;
+  endfunction
+
+  function automatic string band_name();
+    if (narrow) return "narrow";
+    return "wide";
   endfunction
 
   function automatic longint frame_fs();
@@ -105,6 +145,7 @@ module ldr_frame_tb;
   initial begin
     int signs;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "clean";
+    if (!$value$plusargs("name=%s", run_name)) run_name = scenario;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("frames=%d", run_frames)) run_frames = 24;
     void'($urandom(seed));
@@ -115,6 +156,15 @@ module ldr_frame_tb;
     fault_ch = NumCh - 1;
     join_ch = -1;
     foreach (extra[s, d]) extra[s][d] = 0;
+    if (!$value$plusargs("narrow=%d", narrow)) narrow = 1'b0;
+    if (!$value$plusargs("bound=%f", bound)) bound = SpreadLimit;
+    if (!$value$plusargs("phase3=%f", phase3)) phase3 = narrow ? 0.0 : 6.0 / 64.0;
+    expect_exceed = $test$plusargs("exceed");
+    steer = $test$plusargs("steer");
+    if (!$value$plusargs("drop=%d", drop_every)) drop_every = 0;
+    if (!$value$plusargs("reach=%d", reach)) reach = 1;
+    if (!$value$plusargs("stretch=%d", stretch_code)) stretch_code = narrow ? 2 : 3;
+    if (!$value$plusargs("shrink=%d", shrink_code)) shrink_code = narrow ? -1 : -2;
     if (!$value$plusargs("phaselow=%f", phase_low)) phase_low = 0.0;
     if (!$value$plusargs("phasehigh=%f", phase_high)) phase_high = phase_low;
     set_link_phases();
@@ -154,7 +204,7 @@ module ldr_frame_tb;
         attack = AttackRandom;
         join_ch = 1;
       end
-      "sweep", "sweep_twofaced", "sweep_silent": begin
+      "sweep", "sweep_twofaced", "sweep_silent", "overtake": begin
         if (!$value$plusargs("signs=%d", signs)) signs = 0;
         for (int k = 0; k < NumCh; k++) begin
           ppm[k] = signs[k] ? -100 : 100;
@@ -164,22 +214,48 @@ module ldr_frame_tb;
           attack = AttackSpread;
         end
         if (scenario == "sweep_silent") fault_mode = FaultSilent;
+        if (scenario == "overtake") begin
+          fault_mode = FaultTwoFaced;
+          attack = AttackOvertake;
+        end
       end
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
     for (int k = 0; k < NumCh; k++) begin
       period_fs[k] = period_of(ppm[k]);
+      next_period_fs[k] = period_fs[k];
       good[k] = !((fault_mode != FaultNone) && (k == fault_ch));
+      cycle_index[k] = -1;
+      reanchor[k] = 1'b0;
+      rise_fs[k] = 0;
+      prev_rise_fs[k] = 0;
+      for (int a = 0; a < 2; a++) begin
+        anchor_fs[k][a] = phase_fs[k];
+        anchor_cycle[k][a] = 0;
+        anchor_period[k][a] = period_fs[k];
+      end
     end
+
+    // The 3-cycle target applies without a two-faced channel, and with one while every link
+    // between fault-free channels lies within the 3-cycle phase set of the band in use.
+    check3 = !(fault_mode inside {FaultTwoFaced, FaultSkewed}) || (largest_phase() <= phase3);
+    limit = ((check3 && (SpreadLimit < bound) && !expect_exceed) ? SpreadLimit : bound);
     last_release = 0;
     for (int k = 0; k < NumCh; k++) begin
       if (good[k] && release_fs[k] > last_release) last_release = release_fs[k];
     end
+    overtake_from = 1 << 30;
+    exceed_frame = -1;
+    dropped = 0;
     hold_reset = '0;
     configured = 1'b1;
     $display("%s: F=%0d seed=%0d ppm %0d %0d %0d %0d, link phases %0.3f and %0.3f", scenario,
              FrameCycles, seed, ppm[0], ppm[1], ppm[2], ppm[3], phase_low, phase_high);
+    $display("%s: %0s band, bound %0.2f, 3-cycle phases up to %0.4f, limit %0.2f cycles", scenario,
+             band_name(), bound, phase3, limit);
+    if (steer) $display("%s: oscillators steered by the attack", scenario);
+    if (drop_every > 0) $display("%s: a marker lost every %0d frames", scenario, drop_every);
   end
 
   // CLOCKS, RESETS AND DUTS
@@ -192,7 +268,7 @@ module ldr_frame_tb;
     assign cfg.link_comp = {NumLinks{LinkCompReset}};
     assign cfg.scrub_en = 1'b0;
     assign cfg.rebuild_rate = '0;
-    assign cfg.narrow_band = 1'b0;
+    assign cfg.narrow_band = narrow;
 
     initial begin
       clk[k]   = 1'b0;
@@ -200,6 +276,19 @@ module ldr_frame_tb;
       wait (configured);
       #(phase_fs[k]);
       forever begin
+        cycle_index[k]++;
+        if ((next_period_fs[k] != period_fs[k]) || reanchor[k]) begin
+          reanchor[k] = 1'b0;
+          anchor_fs[k][1] = anchor_fs[k][0];
+          anchor_cycle[k][1] = anchor_cycle[k][0];
+          anchor_period[k][1] = anchor_period[k][0];
+          anchor_fs[k][0] = $time;
+          anchor_cycle[k][0] = cycle_index[k];
+          anchor_period[k][0] = next_period_fs[k];
+          period_fs[k] = next_period_fs[k];
+        end
+        prev_rise_fs[k] = rise_fs[k];
+        rise_fs[k] = $time;
         clk[k] = 1'b1;
         #(period_fs[k] / 2);
         clk[k] = 1'b0;
@@ -208,8 +297,6 @@ module ldr_frame_tb;
     end
 
     always @(posedge clk[k]) begin
-      longint n;
-      n = ($time - phase_fs[k]) / period_fs[k];
       rst_n[k] <= ($time >= release_fs[k]) && !hold_reset[k]
                && !((fault_mode inside {FaultSilent, FaultTwoFaced}) && (k == fault_ch));
     end
@@ -239,12 +326,17 @@ module ldr_frame_tb;
 
     always @(posedge clk[k]) begin
       if (rst_n[k] && (started[k] !== (cluster_run[k] && running[k]))) begin
-        $fatal(1, "%s: channel %0d started %0d, run flag %0d, running %0d", scenario, k,
-               started[k], cluster_run[k], running[k]);
+        fail($sformatf(
+             "channel %0d started %0d, run flag %0d, running %0d",
+             k,
+             started[k],
+             cluster_run[k],
+             running[k]
+             ));
       end
       if (rst_n[k] && run_seen && (tx_ctrl[k] == CtrlMarker)
           && (tx_state[k] != ((run_past && running[k]) ? StateStarted : StateLocked))) begin
-        $fatal(1, "%s: channel %0d marker state %0d", scenario, k, tx_state[k]);
+        fail($sformatf("channel %0d marker state %0d", k, tx_state[k]));
       end
       if (started[k] && (k == 0) && (checked_frames >= run_frames / 2)) begin
         started_late = 1'b1;
@@ -286,7 +378,7 @@ module ldr_frame_tb;
           && !((fault_mode inside {FaultSilent, FaultTwoFaced}) && (k == fault_ch))) begin
         for (int d = 0; d < NumCh; d++) begin
           if (d != k) begin
-            send(k, d, $time - period_fs[k], tx_ctrl[k], frame_num[k], tx_state[k], tx_subframe[k]);
+            send(k, d, prev_rise_fs[k], tx_ctrl[k], frame_num[k], tx_state[k], tx_subframe[k]);
           end
         end
       end
@@ -308,7 +400,7 @@ module ldr_frame_tb;
 
       always @(posedge clk[k]) begin
         longint n;
-        n = ($time - phase_fs[k]) / period_fs[k];
+        n = cycle_index[k];
         mk[l].aligned <= !((fault_mode == FaultSilent) && (Source == fault_ch));
         mk[l].arrive  <= 1'b0;
         while ((queue[k][l].size() > 0) && (queue[k][l][0].cycle < n)) begin
@@ -336,8 +428,9 @@ module ldr_frame_tb;
     always @(posedge clk[k]) begin
       longint n;
       int     offset;
-      n = ($time - phase_fs[k]) / period_fs[k];
-      if ((fault_mode == FaultTwoFaced) && (k != fault_ch) && rst_n[k]) begin
+      n = cycle_index[k];
+      if ((fault_mode == FaultTwoFaced) && (k != fault_ch) && rst_n[k]
+          && (int'(frame_num[k]) < overtake_from)) begin
         if ((tx_ctrl[k] == CtrlMarker)
             || ((tx_ctrl[k] == CtrlBeacon) && (tx_state[k] == StateCoarse)
                 && (tx_subframe[k] == '0))) begin
@@ -382,7 +475,7 @@ module ldr_frame_tb;
     // EDGE RECORD
     always @(posedge clk[k]) begin
       if (rst_n[k] && frame_edge[k]) begin
-        record_edge(k, int'(frame_num[k]), $time - period_fs[k]);
+        record_edge(k, int'(frame_num[k]), prev_rise_fs[k], cycle_index[k] - 1);
       end
     end
 
@@ -408,6 +501,38 @@ module ldr_frame_tb;
     end
   endtask
 
+  function automatic real largest_phase();
+    real largest;
+    largest = 0.0;
+    for (int src = 0; src < NumCh; src++) begin
+      for (int dst = 0; dst < NumCh; dst++) begin
+        if (good[src] && good[dst] && (src != dst)) begin
+          if (((dst > src) ? phase_high : phase_low) > largest) begin
+            largest = (dst > src) ? phase_high : phase_low;
+          end
+        end
+      end
+    end
+    return largest;
+  endfunction
+
+  // HALF-CYCLE EDGES
+  // Index of the first clock edge of channel ch at or after time t, counted in half cycles from
+  // its first rising edge (rising edges even), and the time of that edge. Half a period is
+  // rounded down to whole femtoseconds, so the edges found run ahead of the clock by up to a
+  // femtosecond a cycle since the anchor.
+  function automatic longint half_edge(int ch, longint t, output longint at);
+    int     a;
+    longint half;
+    longint first;
+    a = (t >= anchor_fs[ch][0]) ? 0 : 1;
+    half = anchor_period[ch][a] / 2;
+    first = 0;
+    if (t > anchor_fs[ch][a]) first = (t - anchor_fs[ch][a] + half - 1) / half;
+    at = anchor_fs[ch][a] + first * half;
+    return 2 * anchor_cycle[ch][a] + first;
+  endfunction
+
   // LINK DELIVERY
   // The remote edge, late by the link phase, is sampled at the first local clock edge of either
   // kind at or after it, so the code seen is ceil(2 (t + p)) half cycles. Close to a sampling
@@ -417,20 +542,13 @@ module ldr_frame_tb;
                       logic [FrameNumW-1:0] frame, logic [3:0] state,
                       logic [SubframeW-1:0] subframe);
     longint first;
-    longint margin;
-    longint half_fs;
+    longint at;
     longint seen_fs;
     event_t item;
     int     link;
-    half_fs = period_fs[dst] / 2;
     seen_fs = edge_fs + link_phase_fs[src][dst];
-    if (seen_fs <= phase_fs[dst]) begin
-      first = 0;
-    end else begin
-      first = (seen_fs - phase_fs[dst] + half_fs - 1) / half_fs;
-    end
-    margin = phase_fs[dst] + first * half_fs - seen_fs;
-    if ((margin < half_fs / 10) && ($urandom_range(1) == 1)) first++;
+    first   = half_edge(dst, seen_fs, at);
+    if ((at - seen_fs < period_fs[dst] / 20) && ($urandom_range(1) == 1)) first++;
     item.cycle = (first + 1) / 2 + LinkDelay + extra[src][dst];
     item.early = first[0];
     item.kind = kind;
@@ -442,12 +560,12 @@ module ldr_frame_tb;
   endtask
 
   task automatic inject(int dst, longint cycle, ctrl_kind_e kind, logic [FrameNumW-1:0] frame,
-                        logic [3:0] state, logic [SubframeW-1:0] subframe);
+                        logic [3:0] state, logic [SubframeW-1:0] subframe, int early = -1);
     event_t item;
     int     link;
     link = (fault_ch - dst - 1 + NumCh) % NumCh;
     item.cycle = cycle;
-    item.early = 1'($urandom_range(1));
+    item.early = (early < 0) ? 1'($urandom_range(1)) : 1'(early);
     item.kind = kind;
     item.frame = frame;
     item.state = state;
@@ -499,6 +617,232 @@ module ldr_frame_tb;
            SubframeW'(shown / BeaconPeriod));
   endtask
 
+  // OVERTAKING ATTACK
+  // Once the fault-free channels are synchronized, the faulty channel plays the overtaking moves
+  // on the codes that the receivers are about to see. The two closest fault-free channels form
+  // the pair and the third is pushed away from it. Every receiver is shown a code one step beyond
+  // all it reads (its own edge counting as 0), on the pair's side away from the third and on the
+  // third's side away from the pair. The pair member nearer the third then follows its partner
+  // and steps past it whenever it reads the partner a step away, and the third follows only the
+  // nearer pair member.
+  function automatic int link_of(int src, int dst);
+    return (src - dst - 1 + NumCh) % NumCh;
+  endfunction
+
+  function automatic bit marker_of(event_t item, int frame);
+    return (item.kind == CtrlMarker) && (item.frame == FrameNumW'(frame));
+  endfunction
+
+  // Code of a fault-free marker of the given frame still on its way, or missing.
+  function automatic bit queued_code(int src, int dst, int frame, longint local_edge,
+                                     output int code);
+    int link;
+    link = link_of(src, dst);
+    code = 0;
+    foreach (queue[dst][link][i]) begin
+      if (marker_of(queue[dst][link][i], frame)) begin
+        code = 2 * int'(queue[dst][link][i].cycle - local_edge - LinkDelay)
+             - int'(queue[dst][link][i].early);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void drop_marker(int src, int dst, int frame);
+    int link;
+    link = link_of(src, dst);
+    foreach (queue[dst][link][i]) begin
+      if (marker_of(queue[dst][link][i], frame)) begin
+        queue[dst][link].delete(i);
+        dropped++;
+        return;
+      end
+    end
+  endfunction
+
+  // Slack expected of the median rule as the specification gives it. It only steers the
+  // oscillators, so a rule that differs weakens the attack and never the check.
+  function automatic int expected_slack(int codes[3], int count);
+    int median;
+    int up;
+    int down;
+    median = codes[0];
+    if ((codes[1] - codes[0]) * (codes[1] - codes[2]) <= 0) median = codes[1];
+    if ((codes[2] - codes[0]) * (codes[2] - codes[1]) <= 0) median = codes[2];
+    up   = (count == 3) ? stretch_code : 2;
+    down = (count == 3) ? shrink_code : -1;
+    if (median >= up) return 2;
+    if (median <= down) return 0;
+    return 1;
+  endfunction
+
+  function automatic string role(bit is_third);
+    if (is_third) return "third";
+    return "pair";
+  endfunction
+
+  task automatic overtake(int frame);
+    int member[3];
+    int order[3];
+    int third;
+    int away;
+    int push[NumCh];
+    int code[NumCh][NumCh];
+    bit have[NumCh][NumCh];
+    int shown[NumCh];
+    int slack[NumCh];
+    int codes[3];
+    int n;
+    int swap;
+    int r;
+    int extreme;
+    int offset;
+    int count;
+    longint local_edge;
+
+    n = 0;
+    for (int k = 0; k < NumCh; k++) begin
+      if (good[k]) member[n++] = k;
+    end
+    order = member;
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2 - i; j++) begin
+        if (edge_time[order[j]][frame] > edge_time[order[j+1]][frame]) begin
+          swap = order[j];
+          order[j] = order[j+1];
+          order[j+1] = swap;
+        end
+      end
+    end
+
+    // third channel and the direction the pair is pushed
+    if (edge_time[order[1]][frame] - edge_time[order[0]][frame]
+        <= edge_time[order[2]][frame] - edge_time[order[1]][frame]) begin
+      third = order[2];
+      away  = -1;
+    end else begin
+      third = order[0];
+      away  = 1;
+    end
+    foreach (member[i]) push[member[i]] = (member[i] == third) ? -away : away;
+
+    // lost marker, the one of the middle channel at the third
+    if ((drop_every > 0) && ((frame % drop_every) == 0)) drop_marker(order[1], third, frame);
+
+    // codes shown by the faulty channel
+    foreach (member[i]) begin
+      r = member[i];
+      extreme = 0;
+      count = 1;
+      local_edge = edge_cycle[r][frame];
+      foreach (member[j]) begin
+        if (member[j] != r) begin
+          have[r][member[j]] = queued_code(member[j], r, frame, local_edge, code[r][member[j]]);
+          if (have[r][member[j]]) begin
+            if ((push[r] > 0) && (code[r][member[j]] > extreme)) extreme = code[r][member[j]];
+            if ((push[r] < 0) && (code[r][member[j]] < extreme)) extreme = code[r][member[j]];
+          end
+        end
+      end
+      shown[r] = extreme + push[r] * reach;
+      if (shown[r] > 2 * int'(MeasWindow)) shown[r] = 2 * int'(MeasWindow);
+      if (shown[r] < -2 * int'(MeasWindow)) shown[r] = -2 * int'(MeasWindow);
+      offset = (shown[r] >= 0) ? (shown[r] + 1) / 2 : -((-shown[r]) / 2);
+      if (local_edge + LinkDelay + offset > cycle_index[r]) begin
+        inject(r, local_edge + LinkDelay + offset, CtrlMarker, FrameNumW'(frame), StateLocked, '0,
+               shown[r] & 1);
+      end
+      codes[0] = shown[r];
+      n = 1;
+      foreach (member[j]) begin
+        if ((member[j] != r) && have[r][member[j]]) begin
+          codes[n++] = code[r][member[j]];
+          count++;
+        end
+      end
+      for (int j = n; j < 3; j++) codes[j] = 0;
+      slack[r] = expected_slack(codes, count);
+    end
+
+    // Re-anchoring every frame keeps the rounding of the link model's edges small over long runs.
+    foreach (member[i]) reanchor[member[i]] = 1'b1;
+
+    if (steer) begin
+      steer_clocks(frame, (order[0] == third) ? order[1] : order[0],
+                   (order[2] == third) ? order[1] : order[2], third, away, slack);
+    end
+
+    if (trace) begin
+      foreach (member[i]) begin
+        r = member[i];
+        $display("frame %0d: ch%0d edge %0.2f shown %0d push %0d expected slack %0d period %0d %s",
+                 frame, r, real'(edge_time[r][frame] - edge_time[order[0]][frame]) / NominalFs,
+                 shown[r], push[r], slack[r], next_period_fs[r], role(r == third));
+      end
+    end
+  endtask
+
+  // OSCILLATOR STEERING
+  // Every fault-free oscillator stays within ±100 ppm but changes its rate at will from frame to
+  // frame, as the drift of the skew model does. The pair runs with the push and the third
+  // against it. The member expected to trail the pair at the next edge is sped up just enough
+  // to read its partner a code step away again, which sets up the next overtaking step.
+  task automatic steer_clocks(int frame, int low, int high, int third, int away, int slack[NumCh]);
+    longint period [NumCh];
+    longint fast;
+    longint slow;
+    real    next   [NumCh];
+    int     trail;
+    int     lead;
+    real    gap;
+    real    needed;
+    real    cycles;
+    fast = period_of(-100);
+    slow = period_of(100);
+    foreach (period[k]) period[k] = period_fs[k];
+    period[low]   = (away > 0) ? slow : fast;
+    period[high]  = period[low];
+    period[third] = (away > 0) ? fast : slow;
+    foreach (next[k]) begin
+      if (good[k]) begin
+        next[k] = real'(edge_time[k][frame]) + real'(FrameCycles - 1 + slack[k]) * real'(period[k]);
+      end
+    end
+    trail = (next[low] <= next[high]) ? low : high;
+    lead  = (trail == low) ? high : low;
+    gap   = (next[lead] - next[trail]) / real'(NominalFs);
+    if (away > 0) begin
+      // trailing member reads the leader at the stretch code
+      needed = real'(stretch_code - 1) / 2.0 - real'(link_phase_fs[lead][trail]) / real'(NominalFs)
+             + SteerMargin;
+      if (gap < needed) begin
+        cycles = real'(FrameCycles - 1 + slack[trail]);
+        period[trail] -= longint'((needed - gap) * real'(NominalFs) / cycles);
+        if (period[trail] < fast) period[trail] = fast;
+      end
+    end else begin
+      // leading member reads the trailer at the shrink code
+      needed = real'(link_phase_fs[trail][lead]) / real'(NominalFs) - real'(shrink_code) / 2.0
+             + SteerMargin;
+      if (gap < needed) begin
+        cycles = real'(FrameCycles - 1 + slack[lead]);
+        period[lead] += longint'((needed - gap) * real'(NominalFs) / cycles);
+        if (period[lead] > slow) period[lead] = slow;
+      end
+    end
+    foreach (period[k]) if (good[k]) next_period_fs[k] = period[k];
+  endtask
+
+  initial begin
+    forever begin
+      @(frame_complete);
+      // after every send of the same time step
+      #1;
+      overtake(complete_frame);
+    end
+  end
+
   // SPREAD AND SYNCHRONIZATION
   function automatic real spread_of(int frame, output bit complete);
     longint lo;
@@ -526,15 +870,16 @@ module ldr_frame_tb;
     return 1'b1;
   endfunction
 
-  task automatic record_edge(int ch, int frame, longint edge_fs);
+  task automatic record_edge(int ch, int frame, longint edge_fs, longint cycle);
     real spread;
     bit  complete;
     edge_time[ch][frame] = edge_fs;
+    edge_cycle[ch][frame] = cycle;
     last_edge_time[ch] = edge_fs;
     seen_edge[ch] = 1'b1;
     if (synced && good[ch] && !(joining && (ch == join_ch)) && (last_frame[ch] >= 0)
         && (frame != ((last_frame[ch] + 1) % 65536))) begin
-      $fatal(1, "%s: channel %0d went from frame %0d to %0d", scenario, ch, last_frame[ch], frame);
+      fail($sformatf("channel %0d went from frame %0d to %0d", ch, last_frame[ch], frame));
     end
     last_frame[ch] = frame;
     if (!good[ch]) return;
@@ -551,7 +896,7 @@ module ldr_frame_tb;
           $display("%s: channel %0d rejoined at frame %0d, %0.2f frames after its reset release",
                    scenario, ch, frame, join_frames);
           if (join_frames > real'(SyncLimitFrames)) begin
-            $fatal(1, "%s: late join took %0.2f frames", scenario, join_frames);
+            fail($sformatf("late join took %0.2f frames", join_frames));
           end
         end
       end
@@ -565,23 +910,39 @@ module ldr_frame_tb;
       if (all_running() && (spread <= SpreadLimit)) begin
         synced = 1'b1;
         next_frame = (frame + 1) % 65536;
+        if (attack == AttackOvertake) overtake_from = frame + 1;
         sync_frames = real'(edge_fs - last_release) / real'(frame_fs());
         $display("%s: synchronized at frame %0d, %0.2f frames after the last reset release",
                  scenario, frame, sync_frames);
         if (sync_frames > real'(SyncLimitFrames)) begin
-          $fatal(1, "%s: synchronization took %0.2f frames", scenario, sync_frames);
+          fail($sformatf("synchronization took %0.2f frames", sync_frames));
         end
       end
     end else begin
       if (frame != next_frame) begin
-        $fatal(1, "%s: frame %0d completed, expected %0d", scenario, frame, next_frame);
+        fail($sformatf("frame %0d completed, expected %0d", frame, next_frame));
       end
       next_frame = (frame + 1) % 65536;
       if (spread > max_spread) max_spread = spread;
-      if (spread > SpreadLimit) begin
-        $fatal(1, "%s: edge spread %0.3f cycles at frame %0d", scenario, spread, frame);
-      end
       checked_frames++;
+      if ((spread > limit) && (exceed_frame < 0)) begin
+        exceed_frame = frame;
+        $display("%s: edge spread %0.3f cycles at frame %0d, above the limit", scenario, spread,
+                 frame);
+      end
+
+      // The overtaking runs go on past the limit to measure how far the edges part, until the
+      // third channel falls out of the measurement window of the others.
+      if (attack != AttackOvertake) begin
+        if (spread > limit) begin
+          fail($sformatf("edge spread %0.3f cycles at frame %0d", spread, frame));
+        end
+      end else if (spread > WindowCycles) begin
+        conclude();
+      end else if (frame >= overtake_from) begin
+        complete_frame = frame;
+        ->frame_complete;
+      end
     end
   endtask
 
@@ -620,39 +981,61 @@ module ldr_frame_tb;
     for (int k = 0; k < NumCh; k++) begin
       if (good[k] && (k != join_ch) && (start_frame[k] >= 0)) begin
         if ((start_frame[k] % 4) != 0) begin
-          $fatal(1, "%s: channel %0d released its cluster at frame %0d", scenario, k,
-                 start_frame[k]);
+          fail($sformatf("channel %0d released its cluster at frame %0d", k, start_frame[k]));
         end
         for (int j = 0; j < NumCh; j++) begin
           if (good[j] && (j != join_ch) && (start_frame[j] >= 0)
               && (start_frame[j] != start_frame[k])) begin
-            $fatal(1, "%s: clusters released at frames %0d and %0d", scenario, start_frame[k],
-                   start_frame[j]);
+            fail($sformatf("clusters released at frames %0d and %0d", start_frame[k], start_frame[j]
+                 ));
           end
         end
       end
     end
     if ((join_ch >= 0) && started[join_ch]) begin
-      $fatal(1, "%s: late joiner released its cluster", scenario);
+      fail("late joiner released its cluster");
     end
     if ((join_ch < 0) && (start_frame[0] < 0) && (start_frame[1] < 0)) begin
-      $fatal(1, "%s: no cluster was released", scenario);
+      fail("no cluster was released");
     end
     if ((join_ch < 0) && good[0] && !(started_late && stopped_late)) begin
-      $fatal(1, "%s: channel 0 did not follow its run flag down and up", scenario);
+      fail("channel 0 did not follow its run flag down and up");
     end
 
-    $display("%s: maximum spread %0.3f cycles over %0d frames", scenario, max_spread,
-             checked_frames);
-    $display("PASS %s", scenario);
-    $finish;
+    conclude();
   end
+
+  // VERDICT
+  task automatic fail(string message);
+    $display("FAIL %s: %s", run_name, message);
+    $fatal(1, "%s: %s", scenario, message);
+  endtask
+
+  task automatic conclude();
+    string figure;
+    figure = $sformatf("maximum spread %0.3f cycles over %0d frames", max_spread, checked_frames);
+    if (dropped > 0) figure = {figure, $sformatf(", %0d markers lost", dropped)};
+    if (expect_exceed) begin
+      if (max_spread <= bound) begin
+        fail($sformatf(
+             "%s, within the bound %0.2f, so the run no longer shows the overtaking", figure, bound
+             ));
+      end
+      $display("PASS %s: %s, above the bound %0.2f as expected", run_name, figure, bound);
+    end else begin
+      if (max_spread > limit) begin
+        fail($sformatf("%s, above the limit %0.2f from frame %0d", figure, limit, exceed_frame));
+      end
+      $display("PASS %s: %s, limit %0.2f", run_name, figure, limit);
+    end
+    $finish;
+  endtask
 
   // WATCHDOG
   initial begin
     wait (configured);
     #(frame_fs() * (WatchdogFrames + 3 * FrameCycles / 512 + run_frames));
-    $fatal(1, "%s: watchdog expired, synced=%0d checked=%0d", scenario, synced, checked_frames);
+    fail($sformatf("watchdog expired, synced=%0d checked=%0d", synced, checked_frames));
   end
 
 endmodule
