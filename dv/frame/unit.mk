@@ -16,6 +16,32 @@ FRAME_REC_CASES := record_hold record_markers record_expire coarse_jump lonely
 FRAME_PHASE_CASES := sweep_silent:0:0.95 sweep_silent:0.95:0 sweep_silent:0.45:0.95 \
                      sweep_twofaced:0:0.09 sweep_twofaced:0.09:0
 
+# Spread bound of each dead band and the largest link phase of its 3-cycle set, as the
+# specification gives them. A run checks its spread against the bound, and against 3 cycles when
+# its fourth channel is silent or every fault-free link phase lies in the set.
+FRAME_BOUND_WIDE := 3
+FRAME_PHASE3_WIDE := 0.09375
+FRAME_BOUND_NARROW := 3
+FRAME_PHASE3_NARROW := 0
+FRAME_BAND_wide := +narrow=0 +bound=$(FRAME_BOUND_WIDE) +phase3=$(FRAME_PHASE3_WIDE)
+FRAME_BAND_narrow := +narrow=1 +bound=$(FRAME_BOUND_NARROW) +phase3=$(FRAME_PHASE3_NARROW)
+
+# Overtaking attack, frame:kind:band:low:high link phases. fixed runs 48 frames at each rate sign
+# combination of the fault-free channels (the faulty channel's oscillator does not enter its
+# marker times), drop does the same and loses one fault-free marker every 8 frames, and steer
+# lets the attack steer the oscillators within ±100 ppm for 64 frames on two seeds.
+FRAME_OVERTAKE_CASES := 4096:fixed:wide:0:0 4096:fixed:wide:0.45:0.45 4096:fixed:wide:0.49:0.49 \
+                        4096:fixed:wide:0.95:0.95 4096:fixed:wide:0:0.95 4096:fixed:wide:0.95:0 \
+                        4096:steer:wide:0:0 4096:steer:wide:0.09:0.09 4096:steer:wide:0.45:0.45 \
+                        4096:steer:wide:0.49:0.49 4096:drop:wide:0:0 4096:drop:wide:0.49:0.49 \
+                        4096:fixed:narrow:0:0 4096:steer:narrow:0:0 4096:drop:narrow:0:0 \
+                        512:steer:wide:0.49:0.49 512:fixed:wide:0.95:0.95
+# Cases with a run above its limit on the current locked rule. Such a run prints KNOWN FAIL when
+# its spread is the only failure, and a listed case whose runs all pass fails the target.
+FRAME_OVERTAKE_KNOWN := 4096:fixed:wide:0.49:0.49 4096:fixed:wide:0.95:0.95 4096:fixed:wide:0:0.95 \
+                        4096:steer:wide:0.45:0.45 4096:steer:wide:0.49:0.49 4096:drop:wide:0:0 \
+                        4096:drop:wide:0.49:0.49 4096:drop:narrow:0:0
+
 .PHONY: test-frame formal-frame lint-frame
 TESTS += test-frame
 FORMAL += formal-frame
@@ -97,19 +123,52 @@ test-frame: $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb \
 	    $(call COV_FILE,$(FRAME_DIR)/rec$$f/$$c.dat) | grep -v '^- '; \
 	done; done
 	@set -eo pipefail; for c in $(FRAME_CASES_512); do \
-	  $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} \
+	  $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} $(FRAME_BAND_wide) \
 	    +scenario=$${c%:*} +seed=$${c#*:} $(call COV_FILE,$(FRAME_DIR)/f512/$${c%:*}_$${c#*:}.dat) | grep -v '^- '; done
 	@set -eo pipefail; for c in $(FRAME_CASES_4096); do \
-	  $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} \
+	  $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} $(FRAME_BAND_wide) \
 	    +scenario=$${c%:*} +seed=$${c#*:} $(call COV_FILE,$(FRAME_DIR)/f4096/$${c%:*}_$${c#*:}.dat) | grep -v '^- '; done
 	@set -eo pipefail; for s in 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15; do \
 	  for c in sweep sweep_twofaced; do \
 	    $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +scenario=$$c +signs=$$s \
-	      +seed=$$((30 + s)) +frames=12 \
+	      +seed=$$((30 + s)) +frames=12 $(FRAME_BAND_wide) \
 	      $(call COV_FILE,$(FRAME_DIR)/f4096/$${c}_$$s.dat) | grep -v '^- '; done; done
 	@set -eo pipefail; for s in 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15; do \
 	  for c in $(FRAME_PHASE_CASES); do \
 	    p=$${c#*:}; $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +scenario=$${c%%:*} +signs=$$s \
-	      +seed=$$((50 + s)) +frames=12 +phaselow=$${p%:*} +phasehigh=$${p#*:} \
+	      +seed=$$((50 + s)) +frames=12 +phaselow=$${p%:*} +phasehigh=$${p#*:} $(FRAME_BAND_wide) \
 	      $(call COV_FILE,$(FRAME_DIR)/f4096/phase_$${c%%:*}_$${p%:*}_$$s.dat) | grep -v '^- '; \
 	done; done
+	@set -o pipefail; bad=0; for c in $(FRAME_OVERTAKE_CASES); do \
+	  IFS=: read f kind band low high <<< "$$c"; \
+	  known=0; case " $(FRAME_OVERTAKE_KNOWN) " in *" $$c "*) known=1;; esac; \
+	  case $$kind in \
+	    fixed) runs="0 1 2 3 4 5 6 7"; extra="+frames=48";; \
+	    drop) runs="0 1 2 3 4 5 6 7"; extra="+frames=48 +drop=8";; \
+	    steer) runs="1 2"; extra="+frames=64 +steer";; \
+	  esac; \
+	  if [ $$band = narrow ]; then extra="$$extra $(FRAME_BAND_narrow)"; \
+	  else extra="$$extra $(FRAME_BAND_wide)"; fi; \
+	  over=0; for s in $$runs; do \
+	    out=$$($(FRAME_DIR)/f$$f/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$$((70 + s)) \
+	      +scenario=overtake +name=overtake:$$c:$$s +signs=$$s +seed=$$((70 + s)) \
+	      +phaselow=$$low +phasehigh=$$high \
+	      $$extra $(call COV_FILE,$(FRAME_DIR)/f$$f/overtake_$${kind}_$${band}_$${low}_$${high}_$$s.dat) \
+	      2>&1 | grep -v '^- '); status=$$?; \
+	    if [ $$status = 0 ]; then echo "$$out"; \
+	    elif [ $$known = 1 ] && grep -q '^FAIL .*above the limit' <<< "$$out"; then \
+	      over=$$((over + 1)); sed 's/^FAIL /KNOWN FAIL /' <<< "$$out"; \
+	    else echo "$$out"; bad=1; fi; \
+	  done; \
+	  if [ $$known = 1 ] && [ $$over = 0 ]; then \
+	    echo "UNEXPECTED PASS overtake $$c: listed in FRAME_OVERTAKE_KNOWN"; bad=1; fi; \
+	done; [ $$bad = 0 ]
+
+# The steered overtaking run at link phase 0.49 must part the edges by more than 4 cycles on the
+# locked rule that ignores narrow_band, which shows that the attack finds its fault. A rule that
+# holds the bound fails this target, so it is kept out of CI.
+.PHONY: frame-overtake-old
+frame-overtake-old: $(FRAME_DIR)/f4096/Vldr_frame_tb
+	@set -eo pipefail; $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+71 \
+	  +scenario=overtake +name=overtake-old +signs=1 +steer +seed=71 +frames=64 +phaselow=0.49 \
+	  +phasehigh=0.49 +narrow=0 +bound=4 +exceed | grep -v '^- '
