@@ -427,6 +427,148 @@ test-top``, on release 1.0 and on a merge of the four fixes.
   (``top_review_skew_silent_4096``), against 2.81 cycles for release 1.0 at 4096.
 * Every read of these tests had a first-beat latency of 31.
 
+Frame clock under an overtaking attack
+--------------------------------------
+
+The frame unit testbench (``dv/frame/ldr_frame_tb.sv``, run by ``make test-frame``) can
+make its fourth channel a two-faced sender that plays the overtaking moves of the skew
+model. The testbench sees every link, so once the three fault-free channels are
+synchronized the attack knows their frame edges and the codes that each receiver is about
+to take from the other two. The two closest channels form the pair and the third is pushed
+away from it. Each receiver gets the faulty marker on its own link, with its own frame number,
+at the time that gives a code one step beyond all it reads (its own edge counting as 0). The
+step is away from the third for a pair member and away from the pair for the third. The pair
+member nearer the third therefore follows its partner and steps past it whenever it reads the
+partner a code step away, while the third follows only the nearer pair member. A link phase near half a cycle past a half-cycle step of
+``LINK_COMP`` makes a channel read a close neighbour up to a cycle late, and that is what
+lets the pair overtake each other in turn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - effect
+   * - ``+narrow``
+     - ``cfg.narrow_band`` of every channel, 0 (wide band, the reset value) or 1
+   * - ``+bound``
+     - spread bound of the band in use, in cycles
+   * - ``+phase3``
+     - largest link phase of the band's 3-cycle set
+   * - ``+steer``
+     - the attack also sets every fault-free oscillator within ±100 ppm at each frame. The
+       pair runs with the push and the third against it, and the member that will trail the
+       pair is sped up just enough to read its partner a code step away.
+   * - ``+stretch``, ``+shrink``
+     - median codes at which the steering expects a stretch or a shrink with three links
+       counted, 3 and -2 by default (2 and -1 with ``+narrow=1``). They steer the oscillators
+       only and never change a check.
+   * - ``+reach``
+     - codes by which the faulty code lies beyond the receiver's readings, 1 by default
+   * - ``+drop=N``
+     - in every N-th frame the middle channel's marker to the third is lost on its link, as
+       a CRC error loses it
+   * - ``+exceed``
+     - the run passes only if its spread exceeds ``+bound``
+
+Each run prints the largest spread of the fault-free frame edges. It fails above ``+bound``,
+and above 3 cycles when the fourth channel is silent or every link phase between fault-free
+channels is at most ``+phase3``. An overtaking run goes on past its limit to show how far the
+edges part, and stops at a spread of 8 cycles, the measurement window, beyond which the
+channels no longer read each other. The make variables ``FRAME_BOUND_WIDE``,
+``FRAME_PHASE3_WIDE``, ``FRAME_BOUND_NARROW`` and ``FRAME_PHASE3_NARROW`` hold the bounds and
+phase sets. They are set to the specification's 3 cycles up to 6/64 cycle for the wide band
+and to 3 cycles at phase 0 for the narrow band, and the older runs of the testbench use the
+wide band with the same settings.
+
+With fixed rates the gap between the two pair members changes only by their rate
+difference, so the overtaking holds only where that gap happens to suit the phases of the
+two link directions. The steered runs set the gap in every frame, as the drift of the skew
+model does. The faulty channel's own oscillator does not enter its marker times, so the
+fixed runs take the eight sign combinations of ±100 ppm on the three fault-free channels.
+The phases are given as (towards higher, towards lower) channel number. The results below
+are from the current locked rule, where ``narrow_band`` has no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case (frame length, kind, band, phases)
+     - runs
+     - limit
+     - largest spread
+   * - 4,096, fixed, wide, (0, 0)
+     - 8 sign combinations, 48 frames
+     - 3
+     - 2.52
+   * - 4,096, fixed, wide, (0.45, 0.45)
+     - 8, 48 frames
+     - 3
+     - 2.72
+   * - 4,096, fixed, wide, (0.49, 0.49)
+     - 8, 48 frames
+     - 3
+     - 8.95 (past 8 cycles after 30 frames) in one combination, 2.72 at most in the others
+   * - 4,096, fixed, wide, (0.95, 0.95)
+     - 8, 48 frames
+     - 3
+     - 8.47, 8.45 and 8.48 in three combinations, 2.82 at most in the others
+   * - 4,096, fixed, wide, (0, 0.95)
+     - 8, 48 frames
+     - 3
+     - 3.18 in one combination, 2.82 at most in the others
+   * - 4,096, fixed, wide, (0.95, 0)
+     - 8, 48 frames
+     - 3
+     - 2.90
+   * - 4,096, steered, wide, (0, 0) and (0.09, 0.09)
+     - 2 seeds each, 64 frames
+     - 3
+     - 2.75 and 2.73
+   * - 4,096, steered, wide, (0.45, 0.45)
+     - 2, 64 frames
+     - 3
+     - 8.70 and 8.84 (past 8 cycles after 32 and 34 frames)
+   * - 4,096, steered, wide, (0.49, 0.49)
+     - 2, 64 frames
+     - 3
+     - 8.80 and 8.74 (after 25 and 28 frames)
+   * - 4,096, lost markers, wide, (0, 0)
+     - 8, 48 frames, 6 markers lost in each
+     - 3
+     - 3.01 and 3.15 in two combinations, 2.98 at most in the others
+   * - 4,096, lost markers, wide, (0.49, 0.49)
+     - 8, 48 frames
+     - 3
+     - 8.92, 3.52, 3.26 and 3.27 in four combinations, 2.36 at most in the others
+   * - 4,096, fixed, steered and lost markers, narrow, (0, 0)
+     - as above
+     - 3
+     - 2.52, 2.52, and 3.01 and 3.15 with lost markers
+   * - 512, steered, wide, (0.49, 0.49)
+     - 2, 64 frames
+     - 3
+     - 1.15
+   * - 512, fixed, wide, (0.95, 0.95)
+     - 8, 48 frames
+     - 3
+     - 2.07
+
+The cases with a spread above 3 cycles are known failures of the current rule. They are
+listed in ``FRAME_OVERTAKE_KNOWN`` of ``dv/frame/unit.mk``, a failing run of such a case
+prints ``KNOWN FAIL`` when its spread is its only failure, and a listed case whose runs all
+pass fails ``test-frame`` with ``UNEXPECTED PASS``. Note that a fault-free marker lost in
+every eighth frame takes the spread past 3 cycles at phase 0 with a two-faced channel, where
+the phase alone does not.
+
+The attack finds the fault of the current rule. The steered run at phase 0.49 on every link
+(``make frame-overtake-old``, the same run as the first seed of that case, against a bound of
+4 cycles) reached 4.15 cycles at frame 10, nine frames after synchronization, and 8.80 cycles
+after 25 frames. That target passes only while the spread exceeds 4 cycles, so it is not part
+of CI.
+
+The overtaking runs take about 1.2 s each at 4,096 cycles a frame and 48 frames. On one core
+of a loaded machine they add about two minutes to ``test-frame``, whose other runs take 49 s
+and whose builds about a minute.
+
 Processing groups
 -----------------
 
