@@ -48,7 +48,7 @@ module ldr_fault_cap
     output logic                   req_valid_o  // request seen ReqToRes active cycles ago
 );
 
-  localparam int unsigned ReqToRes = ReqToTx + ReleaseDelay + DecodeStages;  // 29 active cycles
+  localparam int unsigned ReqToRes = ReqToTx + ReleaseDelay + DecodeStages;  // 30 active cycles
   localparam int unsigned CapAddrW = 19;
   localparam int unsigned PassBits = WordsLog2 - 6;  // 64 scrub reads a frame
   localparam int unsigned NumCounters = 14;

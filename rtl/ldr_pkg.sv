@@ -38,9 +38,9 @@ package ldr_pkg;
   localparam int unsigned ArToReq = 1;  // AR handshake to share request
   localparam int unsigned ReqToTx = 4;  // share request to flit launch
   localparam int unsigned ArToTx = ArToReq + ReqToTx;
-  localparam int unsigned ReleaseDelay = 22;  // launch to release of all four shares (D)
+  localparam int unsigned ReleaseDelay = 23;  // launch to release of all four shares (D)
   localparam int unsigned DecodeStages = 3;
-  localparam int unsigned ReadLatency = 31;  // AR handshake to first RVALID
+  localparam int unsigned ReadLatency = 32;  // AR handshake to first RVALID
   localparam int unsigned RbufBeats = 48;
   localparam int unsigned MaxOutstandingReads = 8;
   localparam int unsigned MaxBurstBeats = 16;

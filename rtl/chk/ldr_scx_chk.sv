@@ -37,7 +37,7 @@ module ldr_scx_chk
   typedef logic [SlotW-1:0] slot_t;
 
   // COMMAND RECEIVE ALIGNMENT
-  // Transmit slot n comes back from the schedule in the active cycle of local slot n + 23.
+  // Transmit slot n comes back from the schedule in the active cycle of local slot n + 24.
   logic rx_cmd;
   logic rx_kind_ok;
   logic rx_align_ok;
