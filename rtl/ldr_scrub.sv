@@ -270,6 +270,7 @@ module ldr_scrub
           regcfg.accuse_window,
           regcfg.cmd_watchdog,
           regcfg.start_watchdog,
+          regcfg.narrow_band,
           regcfg.irq_enable,
           regcfg.cmd_write,
           regcfg.cmd_word

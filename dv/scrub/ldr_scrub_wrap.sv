@@ -68,6 +68,7 @@ module ldr_scrub_wrap
   assign regcfg.accuse_window = '0;
   assign regcfg.cmd_watchdog = '0;
   assign regcfg.start_watchdog = '0;
+  assign regcfg.narrow_band = 1'b0;
   assign regcfg.irq_enable = '0;
   assign regcfg.cmd_write = 1'b0;
   assign regcfg.cmd_word = '0;

@@ -88,7 +88,7 @@ module ldr_xsched_wrap
   // members the schedule does not read
   logic unused_members;
   assign unused_members = ^{tbase.frame_edge, tbase.started, tbase.tx_ctrl, tbase.tx_state,
-                            tbase.tx_subframe, cfg.link_comp, cfg.scrub_en};
+                            tbase.tx_subframe, cfg.link_comp, cfg.scrub_en, cfg.narrow_band};
 
   ldr_xsched #(
       .FrameCycles(FrameCycles)
