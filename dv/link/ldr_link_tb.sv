@@ -6,6 +6,7 @@ module ldr_link_tb;
 
   longint unsigned watchdog_cycles = 400_000;
   localparam int unsigned RecoverFrames = 4;
+  localparam real ReleaseSkew = 4.82;  // frame-edge spread plus the drift of one frame, cycles
 
   // CLOCKS AND RESETS
   realtime             period     [2];
@@ -915,8 +916,8 @@ module ldr_link_tb;
 
     case (scenario)
       "traffic": run_traffic();
-      "margin_ahead": run_margin(-3.82);
-      "margin_behind": run_margin(3.82);
+      "margin_ahead": run_margin(-ReleaseSkew);
+      "margin_behind": run_margin(ReleaseSkew);
       "latency": run_latency();
       "marker_gap": run_marker_gap();
       "short_reset": run_short_reset();
