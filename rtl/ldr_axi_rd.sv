@@ -78,6 +78,12 @@ module ldr_axi_rd
   localparam int unsigned BurstPtrW = $clog2(BurstSlots);
   /* verilator lint_on VARHIDDEN */
 
+  // With RREADY high an AR handshake finds up to ReadLatency credits in use, and it asks for
+  // room for the longest burst on top.
+  if (RbufBeats < ResultDelay + ArToReq + 1 + MaxBurstBeats) begin : g_bad_rbuf
+    $fatal(1, "R buffer smaller than the read latency plus the longest burst");
+  end
+
   // BURST BEING ISSUED
   logic cur_valid_q;
   logic [AxiAddrW-1:0] cur_addr_q;

@@ -2,7 +2,7 @@
 module ldr_axi_fv
   import ldr_pkg::*;
 #(
-    parameter int unsigned RbufBeats = 10,
+    parameter int unsigned RbufBeats = 9,
     parameter int unsigned BurstSlots = 4,
     parameter int unsigned MaxBurstBeats = 4,
     parameter int unsigned ResultDelay = 3

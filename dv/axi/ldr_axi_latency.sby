@@ -12,7 +12,7 @@ turnover: depth 40
 lemmas: mode prove
 lemmas: depth 2
 rules: mode bmc
-rules: depth 35
+rules: depth 36
 multiclock off
 
 [engines]
@@ -25,8 +25,8 @@ rules: abc bmc3
 # The harness sizes by default, the package sizes for lemmas and rules.
 latency: read_slang -DFORMAL --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_slot_if.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
 turnover: read_slang -DFORMAL --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_slot_if.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
-lemmas: read_slang -DFORMAL -G RbufBeats=48 -G BurstSlots=8 -G MaxBurstBeats=16 -G ResultDelay=29 --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_slot_if.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
-rules: read_slang -DFORMAL -G RbufBeats=48 -G BurstSlots=8 -G MaxBurstBeats=16 -G ResultDelay=29 --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_slot_if.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
+lemmas: read_slang -DFORMAL -G RbufBeats=48 -G BurstSlots=8 -G MaxBurstBeats=16 -G ResultDelay=30 --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_slot_if.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
+rules: read_slang -DFORMAL -G RbufBeats=48 -G BurstSlots=8 -G MaxBurstBeats=16 -G ResultDelay=30 --top ldr_axi_fv ldr_pkg.sv ldr_time_if.sv ldr_sched_if.sv ldr_axi_if.sv ldr_shreq_if.sv ldr_res_if.sv ldr_gf_pkg.sv ldr_enc.sv ldr_axi_pkg.sv ldr_slot_if.sv ldr_axi_rd.sv ldr_axi_wr.sv ldr_axi.sv ldr_axi_chk.sv ldr_axi_wrap.sv ldr_axi_fv.sv
 prep -top ldr_axi_fv
 # RMW pushes are left free, which covers any write traffic as the read front end sees it.
 cutpoint w:u_wrap.u_axi.u_wr.rmw_push w:u_wrap.u_axi.u_wr.rmw_index_o w:u_wrap.u_axi.u_wr.rmw_addr_o

@@ -237,6 +237,7 @@ module ldr_axi_tb;
   wr_burst b_exp[$];
 
   longint last_r_fire;
+  longint first_r_fire;
   int n_reads;
   int n_exact;
   int n_late;
@@ -567,6 +568,7 @@ module ldr_axi_tb;
       check_data(r);
     end
     if (rready) begin
+      if (n_beats == 0) first_r_fire = act;
       r.beat++;
       n_beats++;
       last_r_fire = act;
@@ -1035,6 +1037,28 @@ module ldr_axi_tb;
     wait_idle(2000);
   endtask
 
+  // Back-to-back 8-beat reads with RREADY high. With every slot a processor slot, each AR
+  // handshake finds the most credits in use that the read pipeline can hold, and the R
+  // buffer must still take the next burst at once, so every active cycle carries a beat.
+  task automatic test_stream(int bursts);
+    longint span;
+    real share;
+    for (int s = 0; s < FrameSlots; s++) kind_table[s] = SlotProc;
+    strict_latency = 1'b1;
+    for (int n = 0; n < bursts; n++) begin
+      rd(AxiAddrW'(32'h2000 + (n % 16) * 64), 7, 3, 1, n % 16);
+      while (op_q.size() > 4) @(posedge clk);
+    end
+    wait_idle(4000);
+    span  = last_r_fire - first_r_fire + 1;
+    share = 100.0 * real'(n_beats) / real'(span);
+    $display("%s: R beats in %0.2f%% of %0d active cycles", test_name, share, span);
+    if (n_beats != bursts * 8)
+      $fatal(1, "%s: %0d beats, expected %0d", test_name, n_beats, bursts * 8);
+    if (span != longint'(n_beats))
+      $fatal(1, "%s: %0d active cycles without an R beat", test_name, span - longint'(n_beats));
+  endtask
+
   task automatic test_long();
     int lens[5] = '{63, 255, 3, 3, 15};
     int bursts[5] = '{1, 1, 2, 0, 1};
@@ -1209,6 +1233,7 @@ module ldr_axi_tb;
       "axi_long": test_long();
       "axi_rule": test_rule();
       "axi_credit": test_credit();
+      "axi_stream": test_stream(200);
       "axi_uncorr": begin
         p_rready = 70;
         test_uncorr();

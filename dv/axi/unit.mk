@@ -3,7 +3,7 @@ AXI_BUILD := $(BUILD)/axi
 AXI_IFS := $(filter-out -f rtl/ldr_units.f rtl/ldr_top.sv,$(shell cat rtl/ldr.f))
 AXI_RTL := $(AXI_IFS) -f rtl/ldr_codec.f -f rtl/ldr_axi.f rtl/chk/ldr_axi_chk.sv
 AXI_TB := dv/axi/ldr_axi_wrap.sv dv/axi/ldr_axi_tb.sv
-AXI_TESTS := axi_order axi_long axi_uncorr axi_reset axi_flush axi_credit axi_rule axi_wr_backpressure
+AXI_TESTS := axi_order axi_long axi_uncorr axi_reset axi_flush axi_credit axi_rule axi_wr_backpressure axi_stream
 AXI_RANDOM_SEEDS := 1 2 3 4
 AXI_RUN := +verilator+rand+reset+2 +table=dv/tests/cases/rs_enc_table.hex
 
