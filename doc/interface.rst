@@ -131,11 +131,11 @@ Reads
 
 * At most 8 read bursts are outstanding. Responses come in order, with the ID of the
   burst and RLAST on its last beat.
-* The first beat of every read burst is presented on R exactly 31 cluster cycles after
+* The first beat of every read burst is presented on R exactly 32 cluster cycles after
   its AR handshake (``ReadLatency``), whatever the data, faults, erasures, CRC errors
   and scrub activity. With the handshake in cycle ``A``, RVALID of the first beat is
-  high in cycle ``A + 31``. The one exception is RREADY backpressure: if beats of
-  earlier bursts are still held in the R buffer at ``A + 31``, the first beat follows
+  high in cycle ``A + 32``. The one exception is RREADY backpressure: if beats of
+  earlier bursts are still held in the R buffer at ``A + 32``, the first beat follows
   in the cycle after the last of them has left.
 * Later beats follow in the next processor slots. A beat is absent (RVALID low) in a
   cycle whose slot belongs to the command phase, a scrub block or the marker, so a

@@ -322,21 +322,22 @@ beat is ``n = A + 5``, modulo the frame's slot count.
    * - A+6
      - flit on ``tx_data_o``
      -
-   * - A+6 .. A+26
+   * - A+6 .. A+27
      - PHY (12 cycles), receive alignment and CRC, elastic-buffer write, written count
-       through the synchronizer, skew of up to 3.82 cycles
+       through the synchronizer, frame skew of up to 4 cycles at the frame edge plus up to
+       0.82 cycles of drift
      -
-   * - A+27
-     - release request for transmit slot ``n`` (``n + 22``, D = 22)
-     - ``xrx.rd_*``
    * - A+28
+     - release request for transmit slot ``n`` (``n + 23``, D = 23)
+     - ``xrx.rd_*``
+   * - A+29
      - released data and erasure mask
      - ``xrx.rd_data``, ``dec``
-   * - A+28 .. A+30
+   * - A+29 .. A+31
      - decoder, three logic stages with registers after the first two
-     - ``res`` valid in A+30
-   * - A+31
-     - R buffer output, RVALID (``ReadLatency`` = 31)
+     - ``res`` valid in A+31
+   * - A+32
+     - R buffer output, RVALID (``ReadLatency`` = 32)
      -
 
 Later beats take the next processor slots in order. A register in this pipeline
@@ -348,7 +349,7 @@ burst is still sending beats and that the R buffer has room for 16 beats. The la
 condition does not depend on the request, so ARREADY is registered one slot ahead from
 the next state of the AXI front end and no AXI input reaches it. The burst then reserves
 only the credits it needs (one per beat, one for an error burst). With RREADY high at
-most 31 credits are in use at a handshake, so the 48-beat buffer never holds back a read.
+most 32 credits are in use at a handshake, so the 48-beat buffer never holds back a read.
 
 Ordering and hazards
 --------------------
@@ -454,7 +455,7 @@ RMW read waiting. The turn and both conditions are registered in slot ``A - 1`` 
 groups' state and held requests (ARVALID stays high until the handshake), so no AXI
 input reaches any ARREADY and no slot is left free between bursts of different groups.
 
-The read latency stays 31 slots from each group's AR handshake for every fault case.
+The read latency stays 32 slots from each group's AR handshake for every fault case.
 Contention shows only as ARREADY low. A group that keeps asking from slot ``S`` owns the
 turn after at most ``Groups - 1`` turns of other groups, and a turn holds at most one
 burst start and the owner's RMW reads. Its burst is therefore accepted after the burst
@@ -572,7 +573,7 @@ locked and has no command.
 
 Round 1 uses transmit slots ``Cmd1First + w`` (1 to 10) and sends word ``w`` of the own
 record on all three links. Round 2 uses transmit slots ``Cmd2First + 10i + w`` (34 to
-53), so round 1 is released (slot 32) before round 2 starts.
+53), so round 1 is released (slot 33) before round 2 starts.
 On the link to channel ``m`` it relays word ``w`` of the record that this channel
 received in round 1 from relayed source ``i``, where the two relayed sources are the
 channels other than ``m`` and this channel, lower number first (``i`` = 0). Every word
@@ -584,8 +585,8 @@ For each remote source ``s`` a channel holds three copies of each word: the dire
 from round 1 and the relays from the two channels other than ``s`` and itself. The
 agreed word is their bitwise majority. A channel uses its own record for itself. The
 four agreed records are delivered on ``agree`` in the active cycle of slot
-``CmdDeliverySlot`` (78): the last round-2 flit is released at slot 75, its data is
-registered in slot 76 and the vote is registered in slot 77. With one arbitrarily
+``CmdDeliverySlot`` (79): the last round-2 flit is released at slot 76, its data is
+registered in slot 77 and the vote is registered in slot 78. With one arbitrarily
 faulty channel, every fault-free channel delivers the same four records, and the record
 of a fault-free source is delivered as sent. Each lost copy is also counted per link
 (``agree.lost``). The agreed records and ``irq_agreed_o`` change in the delivery slot

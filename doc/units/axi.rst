@@ -50,14 +50,14 @@ the oldest waiting RMW read takes the slot. The first beat of a burst therefore 
 command-phase or rebuild slots simply shows gaps on R. A narrow beat (ARSIZE below 3)
 reads the word that holds its address, so every beat costs one slot.
 
-Each active cycle writes one entry of a 29-entry ring with the kind of the beat issued in
+Each active cycle writes one entry of a 30-entry ring with the kind of the beat issued in
 that cycle (none, read, error or RMW), its RMW index and ``sched.req_slot``. The same
-entry is read back 29 active cycles later, which is when ``res`` carries the decoded
+entry is read back 30 active cycles later, which is when ``res`` carries the decoded
 word of that slot. A read or RMW result is accepted only if ``res.valid`` is set,
 ``res.kind`` is ``SlotProc`` and ``res.tx_slot`` equals the recorded slot. Otherwise it
 is treated as uncorrectable. The checker asserts that this never happens.
 
-A read result is written into the R buffer in ``A+30`` and RVALID rises in ``A+31``
+A read result is written into the R buffer in ``A+31`` and RVALID rises in ``A+32``
 (``ReadLatency``). A result with any codeword ``CwUncorr`` is returned as SLVERR with
 zero data. The timing does not depend on the data, the status or RREADY, because
 credits are reserved at AR acceptance. RREADY backpressure only delays later AR
@@ -72,9 +72,9 @@ cycle after the last older beat has left.
    * - AR handshake to first beat request
      - 1 slot
    * - beat request to ``res``
-     - 29 slots
+     - 30 slots
    * - AR handshake to first RVALID
-     - 31 slots
+     - 32 slots
    * - R buffer
      - 48 beats (``RbufBeats``)
    * - outstanding read bursts
@@ -105,8 +105,10 @@ from flops only:
 
 With RREADY high, a beat leaves the R buffer ``ReadLatency - 1`` slots after it is
 issued, and the last beat of the previous burst is issued at the latest in the slot of
-the next AR handshake. At most 31 credits are therefore in use when a burst is
-accepted, which leaves the 16 that the test asks for. The conservative test only
+the next AR handshake. At most 32 credits are therefore in use when a burst is
+accepted, which leaves exactly the 16 that the test asks for. The R buffer must hold at
+least ``ReadLatency`` + 16 beats, which elaboration checks, and 48 meets this with no beat
+to spare. The conservative test only
 holds back AR handshakes while RREADY is stalling, where the exact test would have
 accepted a short burst.
 
@@ -140,7 +142,7 @@ The word table has eight entries. A merged word with no strobe bit set is droppe
 with all eight strobe bits set is encoded at once (``ldr_enc`` with ``channel_id_i``) and
 waits in the table for the write queue. Any other word takes an RMW: its table index
 enters the RMW read queue, the read front end issues the exchange read, and the decoded
-word comes back 29 slots later. The new bytes are merged over it, the result is encoded
+word comes back 30 slots later. The new bytes are merged over it, the result is encoded
 and the entry waits for the write queue. If the RMW read is uncorrectable, the entry is
 dropped, the word is left unchanged and the burst is answered with SLVERR.
 
@@ -236,21 +238,21 @@ The partly received burst is the oldest accepted burst that has taken some but n
 of its W beats. Words that are kept are pushed within a few slots, long before the
 clusters start again, and they count for no B response. The first AR or AW after
 ``tbase.started`` rises again is taken in its first processor slot and answered exactly
-as after a reset (31 slots to the first beat, B in AW order from the new burst on).
+as after a reset (32 slots to the first beat, B in AW order from the new burst on).
 
 Verification
 ------------
 
 The bound checker ``ldr_axi_chk`` holds a latency monitor. It ages every accepted burst
 in active cycles and requires that, while the oldest unfinished burst has sent no beat,
-RVALID is low before the burst is 31 slots old and high from then on (``a_latency``).
+RVALID is low before the burst is 32 slots old and high from then on (``a_latency``).
 This alone would still pass a first beat that older beats held back. The monitor
 therefore also keeps ``r_clean_q``, which is set whenever no burst is outstanding and
 cleared by a cycle with RVALID high and RREADY low. While it is set, the oldest burst
-must never wait for its first beat past 31 slots (``a_on_time``, and the same rule as
+must never wait for its first beat past 32 slots (``a_on_time``, and the same rule as
 an implication in ``a_constant_latency``). Together they say that every burst accepted
 while R has not stalled since the read path was last empty has its first RVALID exactly
-31 slots after its AR handshake. The checker is bound in every unit and top-level test.
+32 slots after its AR handshake. The checker is bound in every unit and top-level test.
 
 It also checks R and B stability until the handshake, a refused share write held
 unchanged in every following cycle until it is taken (``a_push_hold``), credit
@@ -282,24 +284,24 @@ hold in simulation too and are checked there:
   issues.
 * ``a_arrival``: for every burst whose first result has not arrived, the beats owed by
   the older bursts equal the buffered beats plus the ring entries due before that
-  result, and the first beat of a burst that is 2 to 30 slots old sits in the ring entry
+  result, and the first beat of a burst that is 2 to 31 slots old sits in the ring entry
   written in the slot after its handshake. A burst whose first result has arrived finds
   more beats in the R buffer than the older bursts owe. Results arrive in issue order,
   so this holds under any RREADY.
 * ``a_pipe`` (only while ``r_clean_q`` is set): the R buffer holds at most one beat, only
-  the oldest burst can be older than 30 slots, and the oldest burst finds its first beat
-  buffered when it is 31 slots old.
+  the oldest burst can be older than 31 slots, and the oldest burst finds its first beat
+  buffered when it is 32 slots old.
 
 The testbench (``dv/axi/ldr_axi_tb.sv``) models the schedule of a 512-cycle frame with
 marker, command-phase, scrub and random rebuild slots, 0 to 2 slack cycles per frame and,
 in some tests, random stall cycles. Between slots the slot kinds show the next slot, as
-the schedule flops do. It answers every share read 29 active cycles later
+the schedule flops do. It answers every share read 30 active cycles later
 from a word-level memory model with correct, corrected and uncorrectable status, drives
 filler results of every kind in the other slots, and updates the memory from the pushed
 shares. Each pushed share is compared with the share of the expected word taken from the
 galois encode table (``dv/tests/cases/rs_enc_table.hex``). Each R beat must match a value
 the word held between the AR handshake and the beat. The first beat of every burst must
-appear 31 slots after its AR, or in the slot after the older beats have left. The seed
+appear 32 slots after its AR, or in the slot after the older beats have left. The seed
 also selects the channel number (seed modulo 4), so the four runs of ``axi_random``
 cover the data and the parity channels.
 
@@ -316,7 +318,7 @@ cover the data and the parity channels.
      - passes
    * - ``axi_long``
      - ARLEN 63 and 255, WRAP, FIXED, 4 KiB crossings and an oversized transfer, for reads
-       and writes, each followed by a normal read that must take exactly 31 slots
+       and writes, each followed by a normal read that must take exactly 32 slots
      - passes
    * - ``axi_uncorr``
      - uncorrectable words in and across bursts, failing RMWs alone and next to a full word
@@ -339,6 +341,11 @@ cover the data and the parity channels.
        burst refused while fewer than 16 credits are free, and a single beat refused while
        15 are free
      - passes
+   * - ``axi_stream``
+     - 200 back-to-back 8-beat reads with RREADY high and every slot a processor slot, so
+       that each AR handshake finds 32 credits in use. Every active cycle from the first
+       beat to the last must carry an R beat, and every first beat must take 32 slots
+     - passes, 1,600 beats in 1,600 active cycles
    * - ``axi_rule``
      - every combination of ``ARADDR[11:0]``, ARLEN, ARSIZE and ARBURST (2^25) through the
        package burst rule, against the testbench model
@@ -360,18 +367,18 @@ cover the data and the parity channels.
        ``a_arrival``, ``a_pipe``, ``a_list``, ``a_lookahead``, ``a_credit``, ``a_rlast``,
        ``a_slot``, ``a_result_match``, ``a_arready``, ``a_burst_rule``,
        ``a_flush_quiet`` and the harness's ``a_due``
-     - passes, 26 s
+     - passes, 4 s
    * - ``formal-axi`` (task ``turnover``)
      - cover at the harness sizes: the R buffer fills under backpressure and its write
        pointer laps, then a flush, then a new read with its first beat on R
-     - reached at step 24, 11 s
+     - reached at step 23, 2 s
    * - ``formal-axi-prove`` (task ``lemmas``)
      - unbounded proof by one-step induction of ``a_list``, ``a_lookahead``, ``a_credit``,
        ``a_rlast``, ``a_arready`` and ``a_due`` at the package sizes, with RREADY and the
        flush free
      - passes, 27 minutes (11 minutes of process time on a loaded machine)
    * - ``formal-axi-full`` (task ``rules``)
-     - bounded proof, depth 35 from reset (abc bmc3), of the ``latency`` task's properties
+     - bounded proof, depth 36 from reset (abc bmc3), of the ``latency`` task's properties
        other than the invariants ``a_arrival``, ``a_pipe``, ``a_list`` and
        ``a_lookahead``, at the package sizes
      - passes, 16 minutes
@@ -399,7 +406,7 @@ package values. Only the harness changes them, and the CI tasks run at these siz
      - harness
    * - R buffer (``RbufBeats``)
      - 48 beats
-     - 10 beats
+     - 9 beats
    * - outstanding bursts (``BurstSlots``)
      - 8
      - 4
@@ -407,10 +414,10 @@ package values. Only the harness changes them, and the CI tasks run at these siz
      - 16 beats
      - 4 beats
    * - request to result (``ResultDelay``)
-     - 29 slots
+     - 30 slots
      - 3 slots
    * - AR handshake to first RVALID (``ReadLatency``)
-     - 31 slots
+     - 32 slots
      - 5 slots
 
 The harness sizes run the same RTL through the same paths, for these reasons:
@@ -418,9 +425,10 @@ The harness sizes run the same RTL through the same paths, for these reasons:
 * Every width and wrap follows the parameters, and no generate branch depends on them.
   The R buffer and the ring are not a power of two at either size, so their pointers
   wrap by compare. The burst list is a power of two at both sizes and wraps by overflow.
-* The R buffer keeps the full-size relation ``RbufBeats = ReadLatency + MaxBurstBeats +
-  1`` (48 = 31 + 16 + 1, 10 = 5 + 4 + 1). With RREADY high no burst is held back by
-  credits, and under backpressure the buffer fills to the last credit as at full size.
+* The R buffer keeps the full-size relation ``RbufBeats = ReadLatency + MaxBurstBeats``
+  (48 = 32 + 16, 9 = 5 + 4), the smallest buffer the credit rule allows. With RREADY high
+  no burst is held back by credits, and under backpressure the buffer fills to the last
+  credit as at full size.
 * At both sizes fewer bursts may be outstanding than there are slots in ``ReadLatency``,
   so the burst limit holds back a stream of short bursts.
 * The package burst rule is not changed. Bursts of 5 to 16 beats, which it accepts, are
@@ -442,10 +450,10 @@ bounded run within 6 steps.
 
 At the package sizes the proofs are split. ``formal-axi-prove`` proves the burst list,
 credit and lookahead invariants by induction. ``formal-axi-full`` checks the latency
-properties to 35 steps, which covers the early half of the
+properties to 36 steps, which covers the early half of the
 latency property for every burst accepted within the bound and the on-time half for
 bursts accepted in the first three slots, but not a turnover of the 48-beat buffer,
-which would need about 81 steps. The induction of the latency properties at the package
+which would need about 82 steps. The induction of the latency properties at the package
 sizes did not close. With the invariants above and RREADY free it ran for 15 minutes
 with bitwuzla without a result and was stopped. Constant latency at full size over long
 runs therefore rests on the proof at the harness sizes, on the ``a_on_time``,
@@ -470,4 +478,4 @@ Limitations
   therefore refused where an exact credit test would have accepted it. With RREADY
   high this never happens.
 * Eight RMWs can be in flight, so a stream of partial writes reaches about eight words
-  per 31 slots. Full-word writes are limited only by the write queue.
+  per 32 slots. Full-word writes are limited only by the write queue.

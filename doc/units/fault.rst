@@ -63,7 +63,7 @@ frame without a delivery decides on default records. A digest of the records (wh
 locked, adopted, started, who accuses whom, which command words are equal, whether a late
 join is possible) is registered every cycle, and the whole next state is computed from
 the digest and the present state and registered again every cycle. The edge copies that
-register. Both inputs are steady from a few slots after the delivery (slot 78) to the
+register. Both inputs are steady from a few slots after the delivery (slot 79) to the
 last slot, so the decision logic has hundreds of cycles and the edge itself is one
 register load.
 
@@ -228,7 +228,7 @@ or restart edge clears the counter and the sample, and a sample at such an edge 
 Local counters and report
 -------------------------
 
-A decoded word appears ``ReqToTx + ReleaseDelay + DecodeStages`` = 29 active cycles after
+A decoded word appears ``ReqToTx + ReleaseDelay + DecodeStages`` = 30 active cycles after
 its share request slot. A delay line of that depth, advanced on active cycles, carries
 the valid bit, requester, group and address of every request made while ``init_busy_i``
 is low. The group is taken from ``proc_mon.rd_group`` for a processor read and is zero
@@ -284,7 +284,7 @@ Assertions
      - while adopted, the command watchdog count only holds, goes up by one or falls to 0
        or 1, so it is never taken from a record
    * - ``a_res_latency``
-     - ``res.valid`` equals the request seen 29 active cycles earlier (simulation only)
+     - ``res.valid`` equals the request seen 30 active cycles earlier (simulation only)
    * - ``a_same_status``
      - in the two-copy harness, every ``fstat`` output and ``rebuild.start/target`` equal
 
@@ -293,7 +293,7 @@ Verification
 
 The testbench ``dv/fault/tb_fault.sv`` runs four channels on one time base with 0 to 2
 slack cycles per frame, starting just before the 16-bit frame number wraps. The own
-records are sampled at slot 0 and delivered to all four at slot 78, and one channel's
+records are sampled at slot 0 and delivered to all four at slot 79, and one channel's
 record can be replaced by a lying record or lost. Decoded words, link and exchange
 errors are random per channel. A reference model written from the specification predicts
 every ``fstat`` output in every cycle, the events in slot 0, the health word, the command

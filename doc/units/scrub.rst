@@ -120,9 +120,9 @@ Results and write-backs
 Each requester keeps its reads in flight in order, with the word address, the share
 stamp (``rd_stamp``) and the transmit slot. A result on ``res`` belongs to the oldest
 read when ``res.valid`` is set, ``res.kind`` is the requester's kind and
-``res.tx_slot`` equals the recorded slot. Results come back in request order, 29 slots
+``res.tx_slot`` equals the recorded slot. Results come back in request order, 30 slots
 after the request, so any other result of that kind (a filler) is skipped. A read with
-no result for more than 29 slots is dropped from the list and counted as lost. This
+no result for more than 30 slots is dropped from the list and counted as lost. This
 happens only when the share array did not take the read, which is the case during its
 zeroing pass.
 
@@ -181,7 +181,7 @@ of reads and clean results per requester and its own pass pointer.
    * - ``a_status``
      - ``done``, ``error`` and ``progress`` as defined above, ``done`` only while busy
    * - ``a_result_age``
-     - no read waits more than 29 slots for its result
+     - no read waits more than 30 slots for its result
    * - ``a_reset_quiet``
      - no read or write in reset
    * - ``a_lost_count``
@@ -199,7 +199,7 @@ checkers of both units. The testbench holds a reference memory of the true word 
 every address and the error patterns of the three remote shares. Its slot-level
 exchange model takes the local share from the share array four slots after each read
 and the remote shares from the reference memory at the request slot, and drives ``res``
-29 slots after the request. A codeword with one bad symbol is corrected, one with two
+30 slots after the request. A codeword with one bad symbol is corrected, one with two
 is uncorrectable. Unused scrub and rebuild slots get filler results with junk data.
 
 Faults are placed in two ways: processor writes of a corrupted local share through the

@@ -59,7 +59,7 @@ that are not valid carry zero data, keep and last. The payload of the next trans
 is registered one active cycle ahead, so ``cmd.tx_word`` comes from flops. Round-1 word 0 is the one exception, taken from the record being assembled.
 
 ``ldr_xsched`` presents transmit slot ``n`` on ``cmd.rx_*`` in the active cycle of local
-slot ``n + ReleaseDelay + 1``, that is ``n + 23``. ``cmd.rx_valid`` holds through slack
+slot ``n + ReleaseDelay + 1``, that is ``n + 24``. ``cmd.rx_valid`` holds through slack
 cycles, so the exchange samples it only with ``tbase.active``.
 
 .. list-table::
@@ -71,15 +71,15 @@ cycles, so the exchange samples it only with ``tbase.active``.
      - record assembled, stream words taken, received copies cleared
    * - 1 to 10
      - round 1, record word ``n - 1`` on all three links
-   * - 24 to 33
+   * - 25 to 34
      - round-1 words received, stored per link (zero if ``rx_ok`` is low)
    * - 34 to 53
      - round 2, slot ``34 + 10i + w`` carries word ``w`` of relayed source ``i``
-   * - 57 to 76
+   * - 58 to 77
      - round-2 words received, stored per link and position
-   * - 77
-     - vote and agreed interrupt word registered
    * - 78
+     - vote and agreed interrupt word registered
+   * - 79
      - ``agree.valid``, ``sstat.deliver``, stream words pushed
 
 ``agree.lost[l]`` pulses in the active cycle after each command-phase word received on
@@ -125,7 +125,7 @@ Interrupts
 
 ``irq_agreed_o`` is the OR over the sources not excluded of the agreed ``irq`` ANDed with
 ``regcfg.irq_enable`` of that source. It is registered with the vote, so the new value is
-visible from the active cycle of slot 78, together with ``agree.rec``. It holds until the
+visible from the active cycle of slot 79, together with ``agree.rec``. It holds until the
 next delivery. ``sstat.irq_agreed`` mirrors it.
 
 Restart and cluster hold
@@ -156,13 +156,13 @@ The bound checker ``ldr_scx_chk`` holds these concurrent assertions.
      - property
    * - ``a_rx_kind``, ``a_rx_align``
      - a command receive names a round-1 or round-2 slot ``n`` of the right kind and
-       arrives in local slot ``n + 23``
+       arrives in local slot ``n + 24``
    * - ``a_tx_round1``
      - a round-1 word is the same on all three links
    * - ``a_lost_active``
      - ``agree.lost`` pulses only in active cycles
    * - ``a_deliver_slot``, ``a_deliver_due``
-     - ``agree.valid`` exactly in the active cycle of slot 78 of a frame seen from slot 0
+     - ``agree.valid`` exactly in the active cycle of slot 79 of a frame seen from slot 0
    * - ``a_rec_hold``
      - ``agree.rec`` changes only after the vote slot
    * - ``a_irq_run``, ``a_irq_hold``
@@ -190,7 +190,7 @@ Verification
 
 The testbench ``dv/scx/tb_scx.sv`` connects four instances through a slot-level model of
 the schedule and links. The word sent in transmit slot ``n`` on a link reaches the
-neighbour's ``cmd.rx`` in the active cycle of slot ``n + 23``, with ``rx_ok``. The time
+neighbour's ``cmd.rx`` in the active cycle of slot ``n + 24``, with ``rx_ok``. The time
 base has 0, 1 or 2 slack cycles per frame and starts in mid-frame after reset. An
 independent model, written from the specification, builds each fault-free record, checks
 every transmitted word, votes by channel number and predicts the records, the stream
