@@ -376,12 +376,12 @@ cover the data and the parity channels.
      - unbounded proof by one-step induction of ``a_list``, ``a_lookahead``, ``a_credit``,
        ``a_rlast``, ``a_arready`` and ``a_due`` at the package sizes, with RREADY and the
        flush free
-     - passes, 27 minutes (11 minutes of process time on a loaded machine)
+     - passes, 4 minutes
    * - ``formal-axi-full`` (task ``rules``)
      - bounded proof, depth 36 from reset (abc bmc3), of the ``latency`` task's properties
        other than the invariants ``a_arrival``, ``a_pipe``, ``a_list`` and
        ``a_lookahead``, at the package sizes
-     - passes, 16 minutes
+     - passes, 12 minutes (10 minutes of process time on a loaded machine)
 
 The proof harness (``dv/axi/ldr_axi_fv.sv``) leaves free the AR requests, the slot
 kinds, the active cycles, ``tbase.started``, the flush, RREADY and the decode status. It
