@@ -271,7 +271,6 @@ module ldr_scrub
           regcfg.accuse_window,
           regcfg.cmd_watchdog,
           regcfg.start_watchdog,
-          regcfg.narrow_band,
           regcfg.irq_enable,
           regcfg.cmd_write,
           regcfg.cmd_word

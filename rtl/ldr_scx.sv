@@ -316,7 +316,6 @@ module ldr_scx
     regcfg.accuse_window,
     regcfg.cmd_watchdog,
     regcfg.start_watchdog,
-    regcfg.narrow_band,
     regcfg.cmd_write,
     regcfg.cmd_word
   };
