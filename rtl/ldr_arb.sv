@@ -21,6 +21,14 @@ module ldr_arb
   typedef logic [Groups-1:0] group_mask_t;
   typedef logic [GroupW-1:0] group_t;
 
+  // one group's RMWs as the hazard registers see them
+  typedef struct packed {
+    logic                       start;
+    word_addr_t                 start_addr;
+    logic [WordSlots-1:0]       flight;      // in flight now and not ended by a push now
+    word_addr_t [WordSlots-1:0] words;
+  } rmw_view_t;
+
   // GROUP REQUESTS
   group_mask_t                 ar_wait;
   group_mask_t                 ar_fire;
@@ -39,9 +47,13 @@ module ldr_arb
   logic        [   ShareW-1:0] wr_share                                         [Groups];
 
   // HAZARDS
+  rmw_view_t                   rmw_view                                         [Groups];
   group_mask_t                 rmw_blocked;
   group_mask_t                 ask_blocked;
-  logic        [WordSlots-1:0] push_blocked                                     [Groups];
+  group_mask_t                 rmw_flight_d;
+  group_mask_t                 rmw_flight_q;
+  logic        [WordSlots-1:0] push_blocked_d                                   [Groups];
+  logic        [WordSlots-1:0] push_blocked_q                                   [Groups];
 
   // SLOT OWNER
   group_t                      owner_q;
@@ -78,7 +90,7 @@ module ldr_arb
     assign rmw_addr_next[g] = slot[g].rmw_addr_next;
     assign word_addr[g] = slot[g].word_addr;
     assign word_flight[g] = slot[g].word_flight;
-    assign slot[g].push_blocked = push_blocked[g];
+    assign slot[g].push_blocked = push_blocked_q[g];
     assign slot[g].rmw_hold = rmw_blocked[g];
 
     assign rd_valid[g] = group_req[g].rd_valid;
@@ -99,11 +111,40 @@ module ldr_arb
   // queued, and for another group's RMW on its word whose read is issued. A push waits for
   // another group's RMW in flight on its word. A presented push is never blocked afterwards,
   // because the first rule keeps every such RMW read from starting while it waits.
+  // The RMW part of both waits is registered from the table of the next cycle. A group shows
+  // the word that a free entry will take, and the head of its RMW queue in the next cycle,
+  // so neither table compare lies between the group's table and the share array.
+  function automatic logic flight_next(rmw_view_t view, word_addr_t addr);
+    logic hit;
+    hit = view.start && (view.start_addr == addr);
+    for (int j = 0; j < WordSlots; j++) begin
+      if (view.flight[j] && (view.words[j] == addr)) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  // A group holds a word in one table entry at most, so a push it has queued on the word of
+  // an RMW ends that RMW. An RMW that retires uncorrectable is not seen and ends a cycle late.
+  // A starting RMW read is taken from the read port, which keeps the compares off the
+  // fan-out of rmw_addr and so off the path to rmw_hold.
+  for (genvar g = 0; g < Groups; g++) begin : g_view
+    assign rmw_view[g].start = rd_valid[g] && !open[g];
+    assign rmw_view[g].start_addr = rd_addr[g];
+    assign rmw_view[g].words = word_addr[g];
+    for (genvar j = 0; j < WordSlots; j++) begin : g_entry
+      assign rmw_view[g].flight[j] = word_flight[g][j] &&
+          !(push_fire && (push_select == group_t'(g)) && (wr_addr[g] == word_addr[g][j]));
+    end
+  end
+
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
-      rmw_blocked[g]  = 1'b0;
-      ask_blocked[g]  = 1'b0;
-      push_blocked[g] = '0;
+      rmw_blocked[g]    = rmw_flight_q[g];
+      ask_blocked[g]    = 1'b0;
+      rmw_flight_d[g]   = 1'b0;
+      push_blocked_d[g] = '0;
       for (int h = 0; h < Groups; h++) begin
         if (h != g) begin
           if (wr_valid[h] && (wr_addr[h] == rmw_addr[g])) begin
@@ -113,19 +154,33 @@ module ldr_arb
             ask_blocked[g] = 1'b1;
           end
           for (int j = 0; j < WordSlots; j++) begin
-            if (word_flight[h][j] && (word_addr[h][j] == rmw_addr[g])) begin
-              rmw_blocked[g] = 1'b1;
-            end
             if (word_flight[h][j] && (word_addr[h][j] == rmw_addr_next[g])) begin
               ask_blocked[g] = 1'b1;
             end
-            for (int i = 0; i < WordSlots; i++) begin
-              if (word_flight[h][j] && (word_addr[h][j] == word_addr[g][i])) begin
-                push_blocked[g][i] = 1'b1;
-              end
+          end
+          if (flight_next(rmw_view[h], rmw_addr_next[g])) begin
+            rmw_flight_d[g] = 1'b1;
+          end
+          for (int i = 0; i < WordSlots; i++) begin
+            if (flight_next(rmw_view[h], word_addr[g][i])) begin
+              push_blocked_d[g][i] = 1'b1;
             end
           end
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rmw_flight_q <= '0;
+      for (int g = 0; g < Groups; g++) begin
+        push_blocked_q[g] <= '0;
+      end
+    end else begin
+      rmw_flight_q <= rmw_flight_d;
+      for (int g = 0; g < Groups; g++) begin
+        push_blocked_q[g] <= push_blocked_d[g];
       end
     end
   end
@@ -250,21 +305,20 @@ module ldr_arb
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      push_hold_q <= 1'b0;
-      push_last_q <= '0;
+      push_hold_q  <= 1'b0;
+      push_group_q <= '0;
+      push_last_q  <= '0;
     end else if (tbase.active && flush_i) begin
-      push_hold_q <= 1'b0;
-      push_last_q <= '0;
+      push_hold_q  <= 1'b0;
+      push_group_q <= '0;
+      push_last_q  <= '0;
     end else begin
-      push_hold_q <= proc.wr_valid && !(tbase.active && proc.wr_ready);
+      push_hold_q  <= proc.wr_valid && !(tbase.active && proc.wr_ready);
+      push_group_q <= push_select;
       if (push_fire) begin
         push_last_q <= push_select;
       end
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    push_group_q <= push_select;
   end
 
 endmodule

@@ -357,8 +357,10 @@ module ldr_axi_wr
   end
 
   // CROSS-GROUP HAZARDS
+  // A free entry shows the word in the merge stage, which it holds from the next cycle if it
+  // is allocated now. The arbiter registers its push hazard from these words.
   for (genvar i = 0; i < WordSlots; i++) begin : g_export
-    assign word_addr_o[i]   = word_addr_q[i];
+    assign word_addr_o[i]   = word_valid_q[i] ? word_addr_q[i] : merge_addr_q;
     assign word_flight_o[i] = word_valid_q[i] && word_read_q[i];
   end
 

@@ -4,7 +4,7 @@ module ldr_arb_fv
   import ldr_axi_pkg::*;
 #(
     parameter  int unsigned Groups  = 2,
-    localparam int unsigned WordW   = 1,  // words the groups meet on
+    localparam int unsigned WordW   = 2,  // words the groups meet on
     localparam int unsigned Entries = 2   // table entries that take part
 ) (
     input logic clk_i,
@@ -70,9 +70,10 @@ module ldr_arb_fv
   assign proc.wr_ready = wr_ready_i;
 
   // GROUPS
-  // Two table entries per group on two fixed words, so the groups meet on every word. The
-  // other entries never take part.
+  // Two table entries per group on two words, so the groups meet on every word. A free
+  // entry may take a new word. The other entries never take part.
   logic [Groups-1:0] ar_fire;
+  logic [Groups-1:0][WordSlots-1:0] busy;
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
     word_addr_t [WordSlots-1:0] word_addr;
@@ -101,7 +102,8 @@ module ldr_arb_fv
         .word_addr_i (word_addr),
         .arready_o   (),
         .ar_fire_o   (ar_fire[g]),
-        .rmw_valid_o ()
+        .rmw_valid_o (),
+        .busy_o      (busy[g])
     );
   end
 
@@ -121,7 +123,8 @@ module ldr_arb_fv
 
   // ENVIRONMENT
   // A restart is one active cycle. ARVALID is held until the handshake, and the schedule
-  // and the table words stay put outside active cycles.
+  // stays put outside active cycles. A table word changes only in an active cycle, in an
+  // entry that is free and not chosen for a push.
   logic [Groups-1:0] arvalid_q;
   logic [Groups-1:0] ar_fire_q;
   logic [Groups-1:0][WordSlots-1:0][WordW-1:0] word_q;
@@ -143,9 +146,14 @@ module ldr_arb_fv
 `ifdef FORMAL
   always @(posedge clk_i) begin
     assume (!flush_i || active_i);
-    assume (first_q || (word_i == word_q));
     for (int g = 0; g < Groups; g++) begin
       assume (word_i[g][0] != word_i[g][1]);
+      for (int i = 0; i < WordSlots; i++) begin
+        if (!first_q && (word_i[g][i] != word_q[g][i])) begin
+          assume (active_i && (i < Entries) && !busy[g][i] &&
+                  !(push_want_i[g] && (push_entry_i[g] == WordIndexW'(i))));
+        end
+      end
       assume (rmw_entry_i[g] < WordIndexW'(Entries));
       assume (push_entry_i[g] < WordIndexW'(Entries));
       if (!first_q && arvalid_q[g] && !ar_fire_q[g] && !flush_q) begin

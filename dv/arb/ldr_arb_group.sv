@@ -22,10 +22,11 @@ module ldr_arb_group
     input  logic                        push_want_i,
     input  logic       [WordIndexW-1:0] push_entry_i,
     input  logic       [ WordSlots-1:0] retire_i,      // RMWs that retire without a push
-    input  word_addr_t [ WordSlots-1:0] word_addr_i,
+    input  word_addr_t [ WordSlots-1:0] word_addr_i,   // table words from the next cycle
     output logic                        arready_o,
     output logic                        ar_fire_o,
-    output logic                        rmw_valid_o
+    output logic                        rmw_valid_o,
+    output logic       [ WordSlots-1:0] busy_o         // entries whose word must stay
 );
 
   // OPEN BURST
@@ -44,6 +45,11 @@ module ldr_arb_group
   logic room_q;
   logic clear_q;
   logic clear_issue_q;
+
+  // TABLE
+  // An entry takes a new word only while it is free, as a table entry is reallocated, and
+  // the group shows the new word a cycle ahead, as ldr_axi_wr does.
+  word_addr_t [WordSlots-1:0] table_q;
 
   // PUSH
   logic held_q;
@@ -103,13 +109,13 @@ module ldr_arb_group
   assign slot.open_next = open_d;
   assign slot.last_next = (left_d == '0);
   assign slot.rmw_next = rmw_next;
-  assign slot.rmw_addr = word_addr_i[rmw_entry_q];
+  assign slot.rmw_addr = table_q[rmw_entry_q];
   assign slot.rmw_addr_next = word_addr_i[rmw_entry_i];
   assign slot.word_addr = word_addr_i;
   assign slot.word_flight = flight_q;
 
   assign req.rd_valid = rst_ni && (issue_beat || issue_rmw);
-  assign req.rd_addr = open_q ? '0 : word_addr_i[rmw_entry_q];
+  assign req.rd_addr = open_q ? '0 : table_q[rmw_entry_q];
   assign req.rd_group = '0;
 
   // PUSH
@@ -119,7 +125,7 @@ module ldr_arb_group
   assign push_entry = held_q ? held_entry_q : push_entry_i;
   assign req.wr_valid = rst_ni && !flush_i &&
       (held_q || (push_want_i && !slot.push_blocked[push_entry_i]));
-  assign req.wr_addr = word_addr_i[push_entry];
+  assign req.wr_addr = table_q[push_entry];
   assign req.wr_share = ShareW'(push_entry);
   assign req.wr_writeback = 1'b0;
   assign req.wr_stamp = '0;
@@ -135,6 +141,16 @@ module ldr_arb_group
 
   always_ff @(posedge clk_i) begin
     held_entry_q <= push_entry;
+  end
+
+  // TABLE
+  always_ff @(posedge clk_i) begin
+    table_q <= word_addr_i;
+  end
+
+  for (genvar i = 0; i < WordSlots; i++) begin : g_busy
+    assign busy_o[i] = flight_q[i] || (held_q && (held_entry_q == WordIndexW'(i))) ||
+        (rmw_valid_q && (rmw_entry_q == WordIndexW'(i)));
   end
 
   // RMWs IN FLIGHT

@@ -8,6 +8,7 @@ module ldr_arb_tb
 
   localparam int unsigned Cycles = 200000;
   localparam int unsigned WaitLimit = 4000;
+  localparam int unsigned Words = 12;  // words the tables draw from
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -26,6 +27,7 @@ module ldr_arb_tb
   int unsigned p_ready = 70;
   int unsigned p_retire = 2;
   int unsigned p_room = 95;
+  int unsigned p_rename = 5;
   int unsigned flush_period = 3000;
   int errors = 0;
 
@@ -64,10 +66,11 @@ module ldr_arb_tb
   logic [Groups-1:0] push_want;
   logic [Groups-1:0][WordIndexW-1:0] push_entry;
   logic [Groups-1:0][WordSlots-1:0] retire;
-  word_addr_t [Groups-1:0][WordSlots-1:0] words;
+  word_addr_t [Groups-1:0][WordSlots-1:0] words;  // table words from the next cycle
   logic [Groups-1:0] arready;
   logic [Groups-1:0] ar_fire;
   logic [Groups-1:0] rmw_valid;
+  logic [Groups-1:0][WordSlots-1:0] busy;
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
     ldr_arb_group u_group (
@@ -90,7 +93,8 @@ module ldr_arb_tb
         .word_addr_i (words[g]),
         .arready_o   (arready[g]),
         .ar_fire_o   (ar_fire[g]),
-        .rmw_valid_o (rmw_valid[g])
+        .rmw_valid_o (rmw_valid[g]),
+        .busy_o      (busy[g])
     );
   end
 
@@ -158,33 +162,38 @@ module ldr_arb_tb
   logic [Groups-1:0] exp_others_clear;
   logic [Groups-1:0] exp_others_last;
   logic [Groups-1:0] exp_rmw_clear;
+  word_addr_t [Groups-1:0][WordSlots-1:0] table_words;  // as the groups hold them now
+  logic [WordSlots-1:0] retired[Groups];  // RMWs that retired uncorrectable last cycle
 
-  function automatic logic hazard_held(int unsigned g, word_addr_t addr);
+  // The waits of a push and of an RMW read are registered, and do not see an uncorrectable
+  // retire until a cycle later. The ask for the turn sees only this cycle.
+  function automatic logic flight_on(int unsigned g, word_addr_t addr, logic late);
     for (int unsigned h = 0; h < Groups; h++) begin
       if (h != g) begin
-        if (wr_valid[h] && (wr_addr[h] == addr)) return 1'b1;
         for (int j = 0; j < WordSlots; j++) begin
-          if (flight[h][j] && (words[h][j] == addr)) return 1'b1;
+          if ((flight[h][j] || (late && retired[h][j])) && (table_words[h][j] == addr)) begin
+            return 1'b1;
+          end
         end
       end
     end
     return 1'b0;
   endfunction
 
-  function automatic logic word_held(int unsigned g, int i);
+  function automatic logic pushed_on(int unsigned g, word_addr_t addr);
     for (int unsigned h = 0; h < Groups; h++) begin
-      if (h != g) begin
-        for (int j = 0; j < WordSlots; j++) begin
-          if (flight[h][j] && (words[h][j] == words[g][i])) return 1'b1;
-        end
-      end
+      if ((h != g) && wr_valid[h] && (wr_addr[h] == addr)) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // the ask is for the read that waits in the next slot
+  function automatic logic ask_held(int unsigned g);
+    return pushed_on(g, rmw_addr_next[g]) || flight_on(g, rmw_addr_next[g], 1'b0);
   endfunction
 
   function automatic logic asks(int unsigned g);
-    // the ask is for the read that waits in the next slot
-    return ar_wait[g] || (rmw_ask[g] && !hazard_held(g, rmw_addr_next[g]));
+    return ar_wait[g] || (rmw_ask[g] && !ask_held(g));
   endfunction
 
   function automatic int unsigned push_choice();
@@ -237,11 +246,11 @@ module ldr_arb_tb
                "group %0d WREADY %0d, expected push group %0d", g, wr_ready_group[g], choice));
         end
         for (int i = 0; i < WordSlots; i++) begin
-          if (blocked[g][i] != word_held(g, i)) begin
+          if (blocked[g][i] != flight_on(g, table_words[g][i], 1'b1)) begin
             fail($sformatf("group %0d entry %0d held back %0d", g, i, blocked[g][i]));
           end
         end
-        if (rmw_hold[g] != hazard_held(g, rmw_addr[g])) begin
+        if (rmw_hold[g] != (pushed_on(g, rmw_addr[g]) || flight_on(g, rmw_addr[g], 1'b1))) begin
           fail($sformatf("group %0d RMW hold %0d", g, rmw_hold[g]));
         end
         if (rd_valid[g] && ((proc.rd_group != GroupW'(g)) || (proc.rd_addr != rd_addr[g]))) begin
@@ -267,6 +276,8 @@ module ldr_arb_tb
       exp_others_clear = '1;
       exp_others_last = '1;
       exp_rmw_clear = '1;
+      table_words = words;
+      for (int unsigned h = 0; h < Groups; h++) retired[h] = '0;
     end else begin
       int unsigned choice;
       logic [Groups-1:0] ask;
@@ -281,7 +292,7 @@ module ldr_arb_tb
         if (push_wait[g] > WaitLimit) fail($sformatf("push of group %0d never taken", g));
         if (active && ar_fire[g]) n_fire[g]++;
         if (rd_valid[g] && !open[g]) n_rmw[g]++;
-        if (active && rmw_ask[g] && hazard_held(g, rmw_addr_next[g])) n_rmw_held++;
+        if (active && rmw_ask[g] && ask_held(g)) n_rmw_held++;
         if (active && wr_ready_group[g] && wr_valid[g]) n_push[g]++;
         for (int i = 0; i < WordSlots; i++) begin
           if (blocked[g][i]) n_push_held++;
@@ -292,6 +303,16 @@ module ldr_arb_tb
         if (rd_valid != '0) n_busy_slots++;
       end
       if (active && proc.wr_valid && !wr_ready) n_refused++;
+
+      // retires as the groups take them, and the table of the next cycle
+      for (int unsigned h = 0; h < Groups; h++) begin
+        for (int j = 0; j < WordSlots; j++) begin
+          retired[h][j] = active && flight[h][j] && retire[h][j] &&
+              !(wr_valid[h] && wr_ready_group[h] && (wr_addr[h] == table_words[h][j])) &&
+              !(rd_valid[h] && !open[h] && (rmw_addr[h] == table_words[h][j]));
+        end
+      end
+      table_words = words;
 
       // next turn
       for (int unsigned g = 0; g < Groups; g++) begin
@@ -361,10 +382,29 @@ module ldr_arb_tb
       for (int i = 0; i < WordSlots; i++) begin
         retire[g][i] = ($urandom_range(99) < p_retire);
       end
+      if (active && ($urandom_range(99) < p_rename)) rename(g);
     end
   endtask
 
-  // The groups' tables hold the same eight words in their own orders.
+  // A free entry that is not chosen for a push takes a word that its group does not hold.
+  task automatic rename(int g);
+    int i;
+    word_addr_t pool[$];
+    i = $urandom_range(WordSlots - 1);
+    if (busy[g][i] || (push_entry[g] == WordIndexW'(i))) return;
+    for (int k = 0; k < Words; k++) begin
+      logic held;
+      held = 1'b0;
+      for (int j = 0; j < WordSlots; j++) begin
+        if (words[g][j] == word_addr_t'(k * 37 + 5)) held = 1'b1;
+      end
+      if (!held) pool.push_back(word_addr_t'(k * 37 + 5));
+    end
+    pool.shuffle();
+    words[g][i] = pool[0];
+  endtask
+
+  // The groups' tables start with the same eight words in their own orders.
   task automatic shuffle_words();
     for (int g = 0; g < Groups; g++) begin
       word_addr_t pool[$];

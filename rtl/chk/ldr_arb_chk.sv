@@ -14,10 +14,13 @@ module ldr_arb_chk
     input logic       [   Groups-1:0] open,
     input logic       [   Groups-1:0] rd_valid,
     input logic       [   Groups-1:0] wr_valid,
-    input word_addr_t                 wr_addr    [Groups],
-    input word_addr_t                 rmw_addr   [Groups],
-    input word_addr_t [WordSlots-1:0] word_addr  [Groups],
-    input logic       [WordSlots-1:0] word_flight[Groups],
+    input word_addr_t                 wr_addr      [Groups],
+    input word_addr_t                 rmw_addr     [Groups],
+    input word_addr_t                 rmw_addr_next[Groups],
+    input word_addr_t [WordSlots-1:0] word_addr    [Groups],
+    input logic       [WordSlots-1:0] word_flight  [Groups],
+    input logic       [WordSlots-1:0] push_blocked [Groups],
+    input logic       [   Groups-1:0] rmw_hold,
     input logic       [   Groups-1:0] request,
     input logic       [   Groups-1:0] req_ok,
     input logic       [   Groups-1:0] ar_ok,
@@ -151,6 +154,98 @@ module ldr_arb_chk
     end
   end
 
+  // REGISTERED HAZARDS
+  // The arbiter registers the RMW part of its waits from the table words of the cycle
+  // before, which are the words of the next cycle. Against those words, an RMW of another
+  // group in flight now must be seen. One that was in flight in the last cycle may still
+  // be seen, unless its group's push to the word was taken then.
+  logic prev_ok_q;
+  word_addr_t [WordSlots-1:0] word_addr_q[Groups];
+  logic [WordSlots-1:0] word_flight_q[Groups];
+  word_addr_t rmw_addr_next_q[Groups];
+  logic taken_q;
+  logic [GroupW-1:0] taken_group_q;
+  logic [WordAddrW-1:0] taken_addr_q;
+  logic [WordSlots-1:0] ended[Groups];
+  logic early_ok;
+  logic cause_ok;
+  logic presented_ok;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prev_ok_q <= 1'b0;
+      taken_q   <= 1'b0;
+    end else begin
+      prev_ok_q <= 1'b1;
+      taken_q   <= active && proc_wr_valid && proc_wr_ready;
+    end
+    word_addr_q     <= word_addr;
+    word_flight_q   <= word_flight;
+    rmw_addr_next_q <= rmw_addr_next;
+    taken_group_q   <= push_select;
+    taken_addr_q    <= proc_wr_addr;
+  end
+
+  always_comb begin
+    for (int h = 0; h < Groups; h++) begin
+      for (int j = 0; j < WordSlots; j++) begin
+        ended[h][j] = !word_flight_q[h][j] || (taken_q && (taken_group_q == GroupW'(h)) &&
+            (taken_addr_q == word_addr_q[h][j]));
+      end
+    end
+  end
+
+  always_comb begin
+    early_ok = 1'b1;
+    cause_ok = 1'b1;
+    presented_ok = 1'b1;
+    for (int g = 0; g < Groups; g++) begin
+      logic [WordSlots-1:0] flight_now;
+      logic [WordSlots-1:0] flight_last;
+      logic rmw_flight_now;
+      logic rmw_flight_last;
+      logic pushed_on;
+      flight_now = '0;
+      flight_last = '0;
+      rmw_flight_now = 1'b0;
+      rmw_flight_last = 1'b0;
+      pushed_on = 1'b0;
+      for (int h = 0; h < Groups; h++) begin
+        if (h != g) begin
+          if (wr_valid[h] && (wr_addr[h] == rmw_addr[g])) begin
+            pushed_on = 1'b1;
+          end
+          for (int j = 0; j < WordSlots; j++) begin
+            if (wr_valid[g] && word_flight[h][j] && (word_addr[h][j] == wr_addr[g])) begin
+              presented_ok = 1'b0;
+            end
+            if (word_flight[h][j] && (word_addr[h][j] == rmw_addr_next_q[g])) begin
+              rmw_flight_now = 1'b1;
+            end
+            if (!ended[h][j] && (word_addr_q[h][j] == rmw_addr_next_q[g])) begin
+              rmw_flight_last = 1'b1;
+            end
+            for (int i = 0; i < WordSlots; i++) begin
+              if (word_flight[h][j] && (word_addr[h][j] == word_addr_q[g][i])) begin
+                flight_now[i] = 1'b1;
+              end
+              if (!ended[h][j] && (word_addr_q[h][j] == word_addr_q[g][i])) begin
+                flight_last[i] = 1'b1;
+              end
+            end
+          end
+        end
+      end
+      if (((flight_now & ~push_blocked[g]) != '0) || (rmw_flight_now && !rmw_hold[g])) begin
+        early_ok = 1'b0;
+      end
+      if (((push_blocked[g] & ~flight_now & ~flight_last) != '0) ||
+          (rmw_hold[g] && !pushed_on && !rmw_flight_now && !rmw_flight_last)) begin
+        cause_ok = 1'b0;
+      end
+    end
+  end
+
   // PUSH HOLD
   // A refused push stays on the port, from the same group, until it is taken or a restart
   // withdraws it.
@@ -192,6 +287,12 @@ module ldr_arb_chk
   assert property (@(posedge clk_i) !rst_ni || !active || rmw_ok);
   a_flight_unique :
   assert property (@(posedge clk_i) !rst_ni || flight_ok);
+  a_push_presented :
+  assert property (@(posedge clk_i) !rst_ni || presented_ok);
+  a_hazard_early :
+  assert property (@(posedge clk_i) !rst_ni || !prev_ok_q || early_ok);
+  a_hazard_cause :
+  assert property (@(posedge clk_i) !rst_ni || !prev_ok_q || cause_ok);
   a_push_hold :
   assert property (@(posedge clk_i) !rst_ni || hold_ok);
 
@@ -210,8 +311,11 @@ bind ldr_arb ldr_arb_chk #(
     .wr_valid     (wr_valid),
     .wr_addr      (wr_addr),
     .rmw_addr     (rmw_addr),
+    .rmw_addr_next(rmw_addr_next),
     .word_addr    (word_addr),
     .word_flight  (word_flight),
+    .push_blocked (push_blocked_q),
+    .rmw_hold     (rmw_blocked),
     .request      (request),
     .req_ok       (req_ok),
     .ar_ok        (ar_ok),
