@@ -496,6 +496,11 @@ later write of another group. The visibility rule is unchanged: a group's B resp
 sent once all the burst's words are pushed, and every read accepted after that B, from
 any group, sees the write.
 
+The first and third rules are taken from registers loaded in the slot before. They see
+an RMW from its first slot in flight and let it go in the slot after its merged word is
+pushed, but an RMW that retires as uncorrectable still holds the other groups' pushes
+and RMW reads on its word in the slot after it retires.
+
 Results and restart
 ~~~~~~~~~~~~~~~~~~~
 

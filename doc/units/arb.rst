@@ -59,8 +59,9 @@ room for a burst in the next cycle), ``ar_fire``, ``open``, ``open_next`` and
 ``last_next`` of the burst being issued, ``rmw_next``, the word of the oldest waiting
 RMW read (``rmw_addr``) and the word of the RMW read that will be oldest in the next cycle
 (``rmw_addr_next``), and the words of the write table with ``word_flight`` for the RMWs
-whose read is issued. It carries back ``push_blocked``, one bit per table entry, and ``rmw_hold``
-for the oldest RMW read.
+whose read is issued. A free table entry shows the word in the group's merge stage, which
+is the word it holds from the next cycle if it is allocated now. It carries back
+``push_blocked``, one bit per table entry, and ``rmw_hold`` for the oldest RMW read.
 
 Registers
 ---------
@@ -90,8 +91,14 @@ Registers
      - 0
      - group that pushed last
    * - ``push_hold_q``, ``push_group_q``
-     - 0, any
+     - 0, 0
      - the presented push was refused, and its group
+   * - ``push_blocked_q[g]``
+     - 0, loaded every cycle
+     - another group's RMW is in flight on the word of each table entry of ``g``
+   * - ``rmw_flight_q[g]``
+     - 0, loaded every cycle
+     - another group's RMW is in flight on the word of the oldest RMW read of ``g``
 
 The three lookahead flops are loaded in every cycle from the next state of the groups,
 like the AR gate flops inside each group. The owner and the push rotation change only in
@@ -122,16 +129,37 @@ Hazards
 
 The hazard logic compares, for every pair of groups, each table word of one with each
 word in flight of the other (``push_blocked``), and the oldest RMW read of one with the
-presented push and the words in flight of the other (``rmw_blocked``). At three groups
-that is 384 word comparators for the table and 48 for the RMW reads. A group picks the
-lowest table entry that is ready and not blocked, and keeps a refused push selected, so
-a presented push is never blocked afterwards.
+presented push and the words in flight of the other (``rmw_hold``). At three groups that
+is 432 word comparators for the table entries, 24 for the pushes taken and 114 for the
+RMW reads and asks. A group picks the lowest
+table entry that is ready and not blocked, and keeps a refused push selected, so a
+presented push is never blocked afterwards.
 
-The comparators lie on the path from the group's table flops through ``wr_valid`` and
-``rd_valid`` to the share array's request stage. We stop a held RMW read with
-``rmw_hold`` inside the group rather than in its ``req_kind``, so they stay off the
-ARREADY path. The owner can then have a burst accepted in the slot in which its held
-RMW read was counted, and the read waits behind the burst.
+The RMW part of both waits is registered. In every cycle the arbiter builds the set of
+RMWs that will be in flight in the next cycle: those in flight now, less the one whose
+group has its push on that word taken now, plus the one whose read starts now (its word
+taken from the group's read port). It compares that set with the words the groups will
+hold in the next cycle, which are the table words and ``rmw_addr_next``, and loads
+``push_blocked_q`` and ``rmw_flight_q``. Only ``push_blocked_q`` and the push rotation
+then lie between a group's table and the write queue. ``rmw_hold`` still compares the
+oldest RMW read with the pushes presented in the same cycle, since a push can be
+presented for the first time in any cycle.
+
+The registered wait is never late. An RMW whose read starts in cycle ``t`` is in the
+registers from ``t + 1``, its first cycle in flight, so a push first presented in any
+cycle, even from an entry filled in the cycle before, meets every RMW in flight then,
+and an RMW whose merged word is queued in ``t`` leaves them in ``t + 1``, the first cycle
+in which another group may push to its word. Only an RMW that retires as uncorrectable,
+which the arbiter does not see, keeps its word blocked one cycle longer.
+
+Exclusion by the pushed word needs a group to hold a word in one table entry at most,
+which ``ldr_axi_wr`` keeps because the word in its merge stage waits while any table
+entry holds that word.
+
+We stop a held RMW read with ``rmw_hold`` inside the group rather than in its
+``req_kind``, which keeps the comparators off the ARREADY path. The owner can then have
+a burst accepted in the slot in which its held RMW read was counted, and the read waits
+behind the burst.
 
 Verification
 ------------
@@ -148,7 +176,7 @@ Verification
      - pass
    * - ``make formal-arb``
      - ``dv/arb/ldr_arb.sby`` at 2 groups, unbounded (abc pdr)
-     - pass, about 10 s
+     - pass, about 10 s (5 s of abc pdr)
    * - ``make lint-arb``
      - Verilator and slang on the wrapper at 1 and 3 groups, and a yosys check on
        ``ldr_top`` at 3 groups that no AXI input reaches an ARREADY, AWREADY or WREADY
@@ -158,18 +186,22 @@ Verification
 The testbench drives each group through ``dv/arb/ldr_arb_group.sv``, a model of the slot
 and push behaviour of ``ldr_axi`` from free inputs: a burst open with its remaining
 beats, the AR gate of release 1.0, RMW reads on chosen table entries and pushes of
-chosen entries. Every group's table holds the same eight words in its own order, so the
-groups meet on every word. Restarts come every 3,000 cycles on average. In every cycle
+chosen entries. Every group's table starts with the same eight words in its own order,
+so the groups meet on every word, and a free entry that is not chosen for a push takes a
+word from a pool of twelve in 5% of the active cycles, shown a cycle ahead as
+``ldr_axi_wr`` shows it. Restarts come every 3,000 cycles on average. In every cycle
 the testbench compares the design with the rules of the specification, computed from
 what the groups show: the turn owner and the AR gate of each group, the slot kind each
 group sees, the push group and ``wr_ready`` of each group, the blocked table entries,
-``rmw_hold`` and ``rd_group``. It fails when a group asks for 4,000 cycles without owning the turn or a
+``rmw_hold`` and ``rd_group``. The reference counts an RMW that retired uncorrectable
+in the cycle before as still in flight for the blocked entries and ``rmw_hold``. It fails when a group asks for 4,000 cycles without owning the turn or a
 presented push waits that long, and when a test meets no hazard or, in
 ``arb_stream``, leaves more than 3% of the processor slots free while every group asks.
 
 The proof uses the same group model with every stimulus free, two table entries per
-group on two words and ARVALID held until its handshake. It proves the checker's
-properties:
+group on four words and ARVALID held until its handshake. An entry may take a new word
+in an active cycle in which it is free, as in the testbench, and the two entries of a
+group always hold different words. It proves the checker's properties:
 
 * ``a_one_slot``, ``a_slot``, ``a_read_valid``: at most one group issues in a slot,
   only in a processor slot it may use, and ``rd_group`` names it;
@@ -181,14 +213,23 @@ properties:
   of another group in flight on its word, a starting RMW read meets no presented push
   and no RMW in flight of another group on its word, and no two groups have an RMW in
   flight on one word;
+* ``a_push_presented``: a presented push meets no RMW of another group in flight on
+  its word;
+* ``a_hazard_early``, ``a_hazard_cause``: against the words a group showed in the cycle
+  before, every RMW of another group in flight now is in ``push_blocked`` and
+  ``rmw_hold``, and a blocked entry or held RMW read has a cause, which is a presented
+  push, an RMW in flight now or one in flight in the cycle before that its group did
+  not end with a push;
 * ``a_push_hold``: a refused push stays presented, from the same group, until it is
   taken or a restart withdraws it.
 
 The same properties run as concurrent assertions in the testbench and in every
-top-level test. The six mutant rows of the unit (``make mutants``) are all killed by
+top-level test. The four mutant rows of the unit (``make mutants``) are all killed by
 ``make test-arb``. A coverage build of ``make test-arb`` alone (``COVERAGE=1``, report
-by ``dv/cover/coverage.py``) covers 54 of 54 lines and 34 of 34 branches of
-``ldr_arb``.
+by ``dv/cover/coverage.py``) covers 66 of 66 lines and 38 of 38 branches of ``ldr_arb``.
+
+With one group there is no other group to compare with, so the hazard registers stay at
+zero and the unit is the pass-through of release 1.0.
 
 Limitations
 -----------
@@ -197,5 +238,9 @@ Limitations
   group's bursts, its RMW reads and the schedule.
 * The proof and the testbench use a model of the group, not ``ldr_axi`` itself. The
   top-level tests at 2 and 3 groups cover the pair.
-* The hazard comparators are sized for the full table of every group and were not timed
-  in layout at 480 MHz.
+* The hazard registers were timed in the flow's synthesis of the unit, not in layout.
+  Synthesis of ``ldr_arb_wrap`` at 3 groups with static timing at the slow corner gives
+  +63.9 ps of core-clock setup slack, on a port-to-port path of the push rotation,
+  against -22.3 ps on the RMW hazard compares before the registers were added.
+* An RMW that retires as uncorrectable blocks other groups' pushes and RMW reads on its
+  word one cycle longer than needed.

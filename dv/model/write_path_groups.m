@@ -225,6 +225,7 @@ rule "slot"
 ==>
 var
   handed: array[Group] of boolean;  -- the front end hands on one word a slot
+  retiring: array[Group] of boolean;
   granted: boolean;
   grant: Group;
   pushed: boolean;
@@ -247,10 +248,13 @@ begin
   end;
 
   -- MERGES TAKE THE PORT FIRST
+  -- The arbiter registers the waits on an RMW in flight and does not see an uncorrectable
+  -- retire, so such an RMW holds its word through the pushes and starts of its last slot.
   for h: Group do
+    retiring[h] := false;
     if front[h].rmw_active & front[h].rmw_age = RmwLatency then
       if front[h].rmw_bad then
-        clear_rmw(h);
+        retiring[h] := true;
       elsif front[h].port = NumWrites then
         front[h].port := partial_index(h);
       end;
@@ -303,6 +307,10 @@ begin
         end;
       end;
     end;
+  end;
+
+  for h: Group do
+    if retiring[h] then clear_rmw(h); end;
   end;
 
   -- WRITE-BACK
