@@ -196,9 +196,10 @@ module ldr_frame
   ldr_frame_slack #(
       .MeasW(MeasW)
   ) u_slack (
-      .valid_i(meas_valid),
-      .meas_i (meas),
-      .slack_o(slack_choice)
+      .narrow_i(cfg.narrow_band),
+      .valid_i (meas_valid),
+      .meas_i  (meas),
+      .slack_o (slack_choice)
   );
 
   assign support = 2'(meas_valid[0]) + 2'(meas_valid[1]) + 2'(meas_valid[2]);

@@ -4,20 +4,25 @@ module ldr_frame_slack
 #(
     parameter int unsigned MeasW = 6
 ) (
+    input  logic                           narrow_i,  // agreed band setting
     input  logic [NumLinks-1:0]            valid_i,
-    input  logic [NumLinks-1:0][MeasW-1:0] meas_i,   // half cycles
+    input  logic [NumLinks-1:0][MeasW-1:0] meas_i,    // half cycles
     output logic [         1:0]            slack_o
 );
 
   // DEAD BANDS
-  // With all three links measured, the faulty channel may be two-faced and push a channel
-  // between the others to either side. The band is then a whole cycle on each side, because a
-  // narrower one lets two close channels overtake each other in turn and leave the third. With
-  // a link missing, every code is from a fault-free channel and half a cycle each side is safe.
-  localparam logic signed [MeasW-1:0] FullAhead = MeasW'(3);
-  localparam logic signed [MeasW-1:0] FullBehind = -MeasW'(2);
-  localparam logic signed [MeasW-1:0] PartAhead = MeasW'(2);
-  localparam logic signed [MeasW-1:0] PartBehind = -MeasW'(1);
+  // A code is only ever late, so a channel that steps ahead on a code of +4 or back on one of
+  // -2 never passes the channel it read, whatever the link phase. The wide band keeps to those
+  // codes. The narrow band steps ahead on +3, which passes a neighbour read with a phase near
+  // half a cycle, and is only safe with the link phase near a step of the compensation.
+  localparam logic signed [MeasW-1:0] WideAhead = MeasW'(4);
+  localparam logic signed [MeasW-1:0] WideBehind = -MeasW'(2);
+  localparam logic signed [MeasW-1:0] WidePartAhead = MeasW'(4);
+  localparam logic signed [MeasW-1:0] WidePartBehind = -MeasW'(2);
+  localparam logic signed [MeasW-1:0] NarrowAhead = MeasW'(3);
+  localparam logic signed [MeasW-1:0] NarrowBehind = -MeasW'(2);
+  localparam logic signed [MeasW-1:0] NarrowPartAhead = MeasW'(2);
+  localparam logic signed [MeasW-1:0] NarrowPartBehind = -MeasW'(1);
 
   logic                       full;
   logic signed [   MeasW-1:0] ahead_code;
@@ -28,8 +33,16 @@ module ldr_frame_slack
   logic                       behind_major;
 
   assign full = &valid_i;
-  assign ahead_code = full ? FullAhead : PartAhead;
-  assign behind_code = full ? FullBehind : PartBehind;
+
+  always_comb begin
+    if (narrow_i) begin
+      ahead_code  = full ? NarrowAhead : NarrowPartAhead;
+      behind_code = full ? NarrowBehind : NarrowPartBehind;
+    end else begin
+      ahead_code  = full ? WideAhead : WidePartAhead;
+      behind_code = full ? WideBehind : WidePartBehind;
+    end
+  end
 
   // VOTES
   // The median of three is at least a code exactly when two of the three are, and a missing

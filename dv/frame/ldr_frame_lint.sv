@@ -9,6 +9,7 @@ module ldr_frame_lint
     input  logic       [    ChanW-1:0]                channel_id_i,
     input  logic                                      cluster_run_i,
     input  logic       [ NumLinks-1:0][LinkCompW-1:0] link_comp_i,
+    input  logic                                      narrow_band_i,
     input  logic       [ NumLinks-1:0]                arrive_i,
     input  logic       [ NumLinks-1:0]                early_i,
     input  ctrl_kind_e [ NumLinks-1:0]                kind_i,
@@ -37,7 +38,7 @@ module ldr_frame_lint
   assign cfg.link_comp = link_comp_i;
   assign cfg.scrub_en = 1'b0;
   assign cfg.rebuild_rate = '0;
-  assign cfg.narrow_band = 1'b0;
+  assign cfg.narrow_band = narrow_band_i;
 
   assign marker0.arrive = arrive_i[0];
   assign marker0.early = early_i[0];

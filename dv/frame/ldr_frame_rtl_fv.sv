@@ -4,12 +4,13 @@ module ldr_frame_rtl_fv
   import ldr_frame_pkg::*;
 #(
     parameter  int unsigned FrameCycles = 512,
-    parameter  int          SkewMax     = 3,
+    parameter  int          SkewMax     = 4,
     localparam int unsigned CountW      = $clog2(FrameCycles) + 2
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic cluster_run_i,
+    input logic narrow_band_i,
 
     // FREE ARRIVALS
     input logic       [NumLinks-1:0]                arrive_i,
@@ -42,7 +43,7 @@ module ldr_frame_rtl_fv
   assign cfg.link_comp = {NumLinks{LinkCompReset}};
   assign cfg.scrub_en = 1'b0;
   assign cfg.rebuild_rate = '0;
-  assign cfg.narrow_band = 1'b0;
+  assign cfg.narrow_band = narrow_band_i;
 
   assign marker0.arrive = arrive_i[0];
   assign marker0.early = early_i[0];
@@ -146,13 +147,15 @@ module ldr_frame_rtl_fv
   end
 
   // MEDIAN RULE
-  // Median of the three half-cycle codes, a missing one counting as 0. The dead band is -1 to
-  // +2 with all three links measured and 0 to +1 otherwise.
+  // Median of the three half-cycle codes, a missing one counting as 0, against the dead band of
+  // the band setting and the number of links measured.
   always_comb begin
     logic signed [CountW+1:0] value  [NumLinks];
     logic signed [CountW+1:0] median;
     logic signed [CountW+1:0] lower;
     logic signed [CountW+1:0] upper;
+    logic signed [CountW+1:0] ahead;
+    logic signed [CountW+1:0] behind;
     for (int l = 0; l < NumLinks; l++) begin
       value[l] = base_valid[l] ? $signed(base_code[l]) : '0;
     end
@@ -160,9 +163,16 @@ module ldr_frame_rtl_fv
     upper  = (value[0] < value[1]) ? value[1] : value[0];
     upper  = (upper < value[2]) ? upper : value[2];
     median = (lower > upper) ? lower : upper;
-    if (median >= ((&base_valid) ? 3 : 2)) begin
+    if (narrow_band_i) begin
+      ahead  = (&base_valid) ? 3 : 2;
+      behind = (&base_valid) ? -2 : -1;
+    end else begin
+      ahead  = 4;
+      behind = -2;
+    end
+    if (median >= ahead) begin
       slack_next = 2'd2;
-    end else if (median <= ((&base_valid) ? -2 : -1)) begin
+    end else if (median <= behind) begin
       slack_next = 2'd0;
     end else begin
       slack_next = 2'd1;

@@ -8,12 +8,13 @@ module ldr_frame_rtl_fv_tb;
   parameter int unsigned FrameCycles = 512;
 
   localparam int CompCycles = int'(LinkCompReset) / 2;
-  localparam int SkewMax = 3;
+  localparam int SkewMax = 4;
   localparam int CheckedEdges = 400;
 
   logic                                     clk;
   logic                                     rst_n;
   logic                                     cluster_run;
+  logic                                     narrow_band;
   logic       [NumLinks-1:0]                arrive;
   logic       [NumLinks-1:0]                early;
   ctrl_kind_e [NumLinks-1:0]                kind;
@@ -23,11 +24,13 @@ module ldr_frame_rtl_fv_tb;
   logic       [NumLinks-1:0]                aligned;
 
   ldr_frame_rtl_fv #(
-      .FrameCycles(FrameCycles)
+      .FrameCycles(FrameCycles),
+      .SkewMax    (SkewMax)
   ) u_fv (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .cluster_run_i(cluster_run),
+      .narrow_band_i(narrow_band),
       .arrive_i     (arrive),
       .early_i      (early),
       .kind_i       (kind),
@@ -56,6 +59,7 @@ module ldr_frame_rtl_fv_tb;
     void'($urandom(seed));
     rst_n = 1'b0;
     cluster_run = 1'b0;
+    narrow_band = 1'b0;
     arrive = '0;
     early = '0;
     kind = '{default: CtrlMarker};
@@ -93,6 +97,7 @@ module ldr_frame_rtl_fv_tb;
 
     aligned = {1'($urandom_range(1)), 2'b11};
     if (u_fv.since == '0) begin
+      narrow_band = $urandom_range(1);
       for (int l = 0; l < 2; l++) begin
         due[l] = CompCycles + $urandom_range(2 * SkewMax + 1) - SkewMax;
       end

@@ -5,18 +5,21 @@ module ldr_frame_skew_fv
 #(
     parameter int Unit = 64,  // model time steps per clock cycle
     parameter int DriftMax = 27,  // per channel and frame, 0.42 cycles
-    parameter int SpreadMax = 3,
+    parameter int SpreadMax = 4,
     parameter int SpreadSteps = SpreadMax * Unit - 1,  // bound checked, one step of rounding kept
+    parameter int StartSteps = SpreadSteps,  // spread of the first frame
     parameter int LateWindow = 3,  // steps before a sampling edge where a code may be one more
     parameter int LinkPhase = Unit - 1,  // largest fixed fraction of a cycle in a link delay, in steps
     parameter bit Silent = 1'b0,  // the fourth channel sends nothing
+    parameter bit Narrow = 1'b0,  // band setting
+    parameter int LostGap = 0,  // frames from one lost fault-free marker to the next, 0 for none
     localparam int Good = NumChannels - 1,
     localparam int Half = Unit / 2,
     localparam int StartOffset = SpreadMax * Unit,
     localparam int UnitW = $clog2(Unit),
     localparam int HalfW = UnitW - 1,
     localparam int PosW = UnitW + 6,
-    localparam int PosInitW = UnitW + 3,
+    localparam int PosInitW = UnitW + 4,
     localparam int DriftW = UnitW + 1
 ) (
     input logic clk_i,
@@ -27,7 +30,8 @@ module ldr_frame_skew_fv
     input logic [NumChannels-2:0][MeasW-1:0] fault_meas_i,  // faulty code at each receiver
     input logic [NumChannels-2:0][1:0] late_i,  // synchronizer takes a sampling edge more
     input logic [NumChannels-3:0][PosInitW-1:0] start_i,  // channels 1 and 2, SpreadMax early
-    input logic [NumChannels-2:0][1:0][UnitW-1:0] link_phase_i  // taken in the first frame
+    input logic [NumChannels-2:0][1:0][UnitW-1:0] link_phase_i,  // taken in the first frame
+    input logic [NumChannels-2:0][1:0] lost_i  // fault-free marker lost at its receiver
 );
 
   // EDGE POSITIONS
@@ -47,6 +51,8 @@ module ldr_frame_skew_fv
   logic        [PosInitW-1:0]                       start_low;
   logic        [    Good-1:0][      1:0][UnitW-1:0] phase_q;
   logic        [    Good-1:0]                       phase_ok;
+  logic        [         7:0]                       since_lost_q = 8'(LostGap);
+  logic                                             lost_ok;
 
   // QUANTIZED MEASUREMENT
   // A remote edge t cycles after the local one reads as ceil(2 (t + phase)) half cycles, where
@@ -69,7 +75,7 @@ module ldr_frame_skew_fv
 
   always_comb begin
     for (int i = 0; i < Good; i++) begin
-      valid[i]   = {fault_valid_i[i], 1'b1, 1'b1};
+      valid[i]   = {fault_valid_i[i], ~lost_i[i][1], ~lost_i[i][0]};
       meas[i][0] = code(edge_q[i], edge_q[(i+1)%Good] + PosW'(phase_q[i][0]), late_i[i][0]);
       meas[i][1] = code(edge_q[i], edge_q[(i+2)%Good] + PosW'(phase_q[i][1]), late_i[i][1]);
       meas[i][2] = fault_meas_i[i];
@@ -81,9 +87,10 @@ module ldr_frame_skew_fv
     ldr_frame_slack #(
         .MeasW(MeasW)
     ) u_slack (
-        .valid_i(valid[i]),
-        .meas_i (meas[i]),
-        .slack_o(slack[i])
+        .narrow_i(Narrow),
+        .valid_i (valid[i]),
+        .meas_i  (meas[i]),
+        .slack_o (slack[i])
     );
   end
 
@@ -97,6 +104,17 @@ module ldr_frame_skew_fv
     end
     for (int i = 0; i < Good; i++) begin
       edge_d[i] = moved[i] - moved[0];
+    end
+  end
+
+  // LOST MARKERS
+  // A lost marker leaves its receiver with the other fault-free code and the faulty one. The
+  // count saturates at the gap, so the first frame may lose one.
+  always_ff @(posedge clk_i) begin
+    if (|lost_i) begin
+      since_lost_q <= '0;
+    end else if (since_lost_q < 8'(LostGap)) begin
+      since_lost_q <= since_lost_q + 1'b1;
     end
   end
 
@@ -128,6 +146,8 @@ module ldr_frame_skew_fv
       phase_ok[i] = (link_phase_i[i][0] <= UnitW'(LinkPhase)) &&
                     (link_phase_i[i][1] <= UnitW'(LinkPhase)) && (!Silent || !fault_valid_i[i]);
     end
+    lost_ok = ($countones(lost_i) <= 1) &&
+              ((lost_i == '0) || ((LostGap != 0) && (since_lost_q >= 8'(LostGap - 1))));
     highest = edge_q[0];
     lowest  = edge_q[0];
     for (int i = 1; i < Good; i++) begin
@@ -140,12 +160,16 @@ module ldr_frame_skew_fv
   drift_bound :
   assume property (@(posedge clk_i) &drift_ok);
 
-  // Any start with the edges within SpreadSteps, so the bound is shown to be inductive.
+  // Any start with the edges within StartSteps. With StartSteps at SpreadSteps the bound is
+  // shown to be inductive.
   start_bound :
-  assume property (@(posedge clk_i) &start_ok && (start_high - start_low <= PosInitW'(SpreadSteps)));
+  assume property (@(posedge clk_i) &start_ok && (start_high - start_low <= PosInitW'(StartSteps)));
 
   phase_bound :
   assume property (@(posedge clk_i) &phase_ok);
+
+  lost_bound :
+  assume property (@(posedge clk_i) lost_ok);
 
   // Frame edges of the fault-free channels stay within SpreadSteps of each other.
   skew_bound :

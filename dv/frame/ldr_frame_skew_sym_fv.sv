@@ -4,6 +4,7 @@ module ldr_frame_skew_sym_fv
   import ldr_frame_pkg::*;
 (
     input logic                           clk_i,
+    input logic                           narrow_i,
     input logic [NumLinks-1:0]            valid_i,
     input logic [NumLinks-1:0][MeasW-1:0] meas_i
 );
@@ -15,25 +16,28 @@ module ldr_frame_skew_sym_fv
   ldr_frame_slack #(
       .MeasW(MeasW)
   ) u_slack (
-      .valid_i(valid_i),
-      .meas_i (meas_i),
-      .slack_o(slack)
+      .narrow_i(narrow_i),
+      .valid_i (valid_i),
+      .meas_i  (meas_i),
+      .slack_o (slack)
   );
 
   ldr_frame_slack #(
       .MeasW(MeasW)
   ) u_slack_rotated (
-      .valid_i({valid_i[1], valid_i[0], valid_i[2]}),
-      .meas_i ({meas_i[1], meas_i[0], meas_i[2]}),
-      .slack_o(slack_rotated)
+      .narrow_i(narrow_i),
+      .valid_i ({valid_i[1], valid_i[0], valid_i[2]}),
+      .meas_i  ({meas_i[1], meas_i[0], meas_i[2]}),
+      .slack_o (slack_rotated)
   );
 
   ldr_frame_slack #(
       .MeasW(MeasW)
   ) u_slack_swapped (
-      .valid_i({valid_i[2], valid_i[0], valid_i[1]}),
-      .meas_i ({meas_i[2], meas_i[0], meas_i[1]}),
-      .slack_o(slack_swapped)
+      .narrow_i(narrow_i),
+      .valid_i ({valid_i[2], valid_i[0], valid_i[1]}),
+      .meas_i  ({meas_i[2], meas_i[0], meas_i[1]}),
+      .slack_o (slack_swapped)
   );
 
   // A rotation and one exchange generate every order of the three links.

@@ -6,50 +6,112 @@ module ldr_frame_skew_tb;
   localparam int Frames = 200000;
   localparam int Good = NumChannels - 1;
   localparam int Unit = 64;
-  localparam int TwoFacedPhase = 6;
+  localparam int WidePhase = 31;
+  localparam int NarrowPhase = 6;
+  localparam int LostGap = 8;
+  localparam int Models = 5;
 
-  logic                            clk;
-  logic [Good-1:0][      6:0]      drift;
-  logic [Good-1:0]                 fault_valid;
-  logic [Good-1:0][MeasW-1:0]      fault_meas;
-  logic [Good-1:0][      1:0]      late;
-  logic [Good-2:0][      8:0]      start;
-  logic [Good-1:0][      1:0][5:0] link_phase;
-  logic [Good-1:0][      1:0][5:0] silent_phase;
-  logic [Good-1:0]                 any_valid;
-  logic [Good-1:0][MeasW-1:0]      any_meas;
-  int                              worst;
-  int                              worst_silent;
-  int                              rate         [Good];
+  // MODELS
+  // Wide two-faced, wide silent, wide with lost markers, narrow two-faced, narrow silent
+  localparam int TwoFacedWide = 0;
+  localparam int SilentWide = 1;
+  localparam int LostWide = 2;
+  localparam int TwoFacedNarrow = 3;
+  localparam int SilentNarrow = 4;
+
+  logic                                    clk;
+  logic [Good-1:0][      6:0]              drift;
+  logic [Good-1:0]                         fault_valid;
+  logic [Good-1:0][MeasW-1:0]              fault_meas;
+  logic [Good-1:0][      1:0]              late;
+  logic [Good-2:0][      9:0]              start_wide;
+  logic [Good-2:0][      9:0]              start_narrow;
+  logic [Good-1:0][      1:0][        5:0] phase        [Models];
+  logic [Good-1:0][      1:0]              lost;
+  logic                                    any_narrow;
+  logic [Good-1:0]                         any_valid;
+  logic [Good-1:0][MeasW-1:0]              any_meas;
+  int                                      worst        [Models];
+  int                                      rate         [Good];
+  int                                      since_lost;
+  int                                      lost_count;
 
   ldr_frame_skew_fv #(
-      .LinkPhase(TwoFacedPhase)
-  ) u_model (
+      .LinkPhase(WidePhase)
+  ) u_twofaced_wide (
       .clk_i        (clk),
       .drift_i      (drift),
       .fault_valid_i(fault_valid),
       .fault_meas_i (fault_meas),
       .late_i       (late),
-      .start_i      (start),
-      .link_phase_i (link_phase)
+      .start_i      (start_wide),
+      .link_phase_i (phase[TwoFacedWide]),
+      .lost_i       ('0)
   );
 
   ldr_frame_skew_fv #(
-      .Silent(1'b1)
-  ) u_silent (
+      .LinkPhase(WidePhase),
+      .Silent   (1'b1)
+  ) u_silent_wide (
       .clk_i        (clk),
       .drift_i      (drift),
       .fault_valid_i('0),
       .fault_meas_i (fault_meas),
       .late_i       (late),
-      .start_i      (start),
-      .link_phase_i (silent_phase)
+      .start_i      (start_wide),
+      .link_phase_i (phase[SilentWide]),
+      .lost_i       ('0)
+  );
+
+  ldr_frame_skew_fv #(
+      .LinkPhase(WidePhase),
+      .LostGap  (LostGap)
+  ) u_lost_wide (
+      .clk_i        (clk),
+      .drift_i      (drift),
+      .fault_valid_i(fault_valid),
+      .fault_meas_i (fault_meas),
+      .late_i       (late),
+      .start_i      (start_wide),
+      .link_phase_i (phase[LostWide]),
+      .lost_i       (lost)
+  );
+
+  ldr_frame_skew_fv #(
+      .SpreadMax(3),
+      .LinkPhase(NarrowPhase),
+      .Narrow   (1'b1)
+  ) u_twofaced_narrow (
+      .clk_i        (clk),
+      .drift_i      (drift),
+      .fault_valid_i(fault_valid),
+      .fault_meas_i (fault_meas),
+      .late_i       (late),
+      .start_i      (start_narrow),
+      .link_phase_i (phase[TwoFacedNarrow]),
+      .lost_i       ('0)
+  );
+
+  ldr_frame_skew_fv #(
+      .SpreadMax(3),
+      .Silent   (1'b1),
+      .Narrow   (1'b1)
+  ) u_silent_narrow (
+      .clk_i        (clk),
+      .drift_i      (drift),
+      .fault_valid_i('0),
+      .fault_meas_i (fault_meas),
+      .late_i       (late),
+      .start_i      (start_narrow),
+      .link_phase_i (phase[SilentNarrow]),
+      .lost_i       ('0)
   );
 
   ldr_frame_skew_sym_fv u_symmetry (
-      .clk_i  (clk),
-      .valid_i(any_valid),
-      .meas_i (any_meas)
+      .clk_i   (clk),
+      .narrow_i(any_narrow),
+      .valid_i (any_valid),
+      .meas_i  (any_meas)
   );
 
   // Each channel keeps one rate for a stretch of frames, at the extremes most of the time.
@@ -66,19 +128,41 @@ module ldr_frame_skew_tb;
       any_valid[i] = 1'($urandom_range(1));
       any_meas[i] = MeasW'($urandom_range(31));
     end
+    any_narrow = 1'($urandom_range(1));
+    lost = '0;
+    if ((since_lost >= LostGap - 1) && ($urandom_range(3) == 0)) begin
+      lost[$urandom_range(Good-1)][$urandom_range(1)] = 1'b1;
+    end
     for (int i = 0; i < Good - 1; i++) begin
-      start[i] = 9'(160 + $urandom_range(64));
+      start_wide[i]   = 10'(224 + $urandom_range(64));
+      start_narrow[i] = 10'(160 + $urandom_range(64));
     end
   endtask
 
+  function automatic int spread_of(input int m);
+    case (m)
+      TwoFacedWide: return u_twofaced_wide.first_q ? 0 : int'(u_twofaced_wide.spread);
+      SilentWide: return u_silent_wide.first_q ? 0 : int'(u_silent_wide.spread);
+      LostWide: return u_lost_wide.first_q ? 0 : int'(u_lost_wide.spread);
+      TwoFacedNarrow: return u_twofaced_narrow.first_q ? 0 : int'(u_twofaced_narrow.spread);
+      default: return u_silent_narrow.first_q ? 0 : int'(u_silent_narrow.spread);
+    endcase
+  endfunction
+
   initial begin
     void'($urandom(7));
-    worst = 0;
-    worst_silent = 0;
-    for (int i = 0; i < Good; i++) begin
-      for (int d = 0; d < 2; d++) begin
-        link_phase[i][d]   = 6'($urandom_range(TwoFacedPhase));
-        silent_phase[i][d] = 6'($urandom_range(Unit - 1));
+    since_lost = LostGap;
+    lost_count = 0;
+    for (int m = 0; m < Models; m++) begin
+      worst[m] = 0;
+      for (int i = 0; i < Good; i++) begin
+        for (int d = 0; d < 2; d++) begin
+          case (m)
+            TwoFacedNarrow: phase[m][i][d] = 6'($urandom_range(NarrowPhase));
+            SilentNarrow: phase[m][i][d] = 6'($urandom_range(Unit - 1));
+            default: phase[m][i][d] = 6'($urandom_range(WidePhase));
+          endcase
+        end
       end
     end
     for (int i = 0; i < Good; i++) rate[i] = 0;
@@ -87,14 +171,23 @@ module ldr_frame_skew_tb;
     for (int frame = 0; frame < Frames; frame++) begin
       #1 clk = 1'b1;
       #1 clk = 1'b0;
-      if (!u_model.first_q && (int'(u_model.spread) > worst)) worst = int'(u_model.spread);
-      if (!u_silent.first_q && (int'(u_silent.spread) > worst_silent)) begin
-        worst_silent = int'(u_silent.spread);
+      if (lost != '0) begin
+        since_lost = 0;
+        lost_count++;
+      end else begin
+        since_lost++;
+      end
+      for (int m = 0; m < Models; m++) begin
+        if (spread_of(m) > worst[m]) worst[m] = spread_of(m);
       end
       drive();
     end
-    $display("skew model: %0d frames, largest spread %0.3f cycles two-faced, %0.3f silent", Frames,
-             real'(worst) / real'(Unit), real'(worst_silent) / real'(Unit));
+    $display("skew model: %0d frames, largest spread in cycles", Frames);
+    $display("  wide: %0.3f two-faced, %0.3f silent, %0.3f with %0d lost markers",
+             real'(worst[TwoFacedWide]) / real'(Unit), real'(worst[SilentWide]) / real'(Unit),
+             real'(worst[LostWide]) / real'(Unit), lost_count);
+    $display("  narrow: %0.3f two-faced, %0.3f silent", real'(worst[TwoFacedNarrow]) / real'(Unit),
+             real'(worst[SilentNarrow]) / real'(Unit));
     $display("PASS skew_model");
     $finish;
   end

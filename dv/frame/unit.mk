@@ -30,17 +30,19 @@ lint-frame:
 	$(SLANG) -q --top ldr_frame_lint $(FRAME_LINT)
 
 # The skew proof steps all three fault-free clocks one frame at a time, with a phase for each
-# link direction. The locked proofs check the frame clock RTL cycle by cycle against its
-# reference, by 8-step induction. skew_twofaced_limit must find its counterexample, the
-# phase at which the bound is lost with a two-faced channel.
+# link direction, in each band. The locked proofs check the frame clock RTL cycle by cycle
+# against its reference, by 8-step induction. narrow_twofaced_limit must find its
+# counterexample, the narrow band losing the wide band's bound at phases near half a cycle.
+FRAME_SKEW_TASKS := wide_silent wide_twofaced narrow_silent narrow_twofaced \
+                    narrow_twofaced_limit wide_silent512 wide_twofaced512 narrow_silent512 \
+                    narrow_twofaced512 slack_symmetry
+
 formal-frame:
 	@mkdir -p $(FRAME_DIR)
-	$(SBY) -f -d $(FRAME_DIR)/skew_silent dv/frame/ldr_frame_skew.sby silent
-	$(SBY) -f -d $(FRAME_DIR)/skew_twofaced dv/frame/ldr_frame_skew.sby twofaced
-	$(SBY) -f -d $(FRAME_DIR)/skew_twofaced_limit dv/frame/ldr_frame_skew.sby twofaced_limit
-	$(SBY) -f -d $(FRAME_DIR)/skew_silent512 dv/frame/ldr_frame_skew.sby silent512
-	$(SBY) -f -d $(FRAME_DIR)/skew_twofaced512 dv/frame/ldr_frame_skew.sby twofaced512
-	$(SBY) -f -d $(FRAME_DIR)/slack_symmetry dv/frame/ldr_frame_skew.sby slack_symmetry
+	@set -e; for t in $(FRAME_SKEW_TASKS); do \
+	  start=$$(date +%s); \
+	  $(SBY) -f -d $(FRAME_DIR)/skew_$$t dv/frame/ldr_frame_skew.sby $$t; \
+	  echo "skew_$$t: $$(( $$(date +%s) - start )) s"; done
 	$(SBY) -f -d $(FRAME_DIR)/locked512 dv/frame/ldr_frame_rtl.sby locked512
 	$(SBY) -f -d $(FRAME_DIR)/locked4096 dv/frame/ldr_frame_rtl.sby locked4096
 

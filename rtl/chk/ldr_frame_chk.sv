@@ -13,6 +13,7 @@ module ldr_frame_chk
     input frame_mode_e                            mode_q,
     input logic        [     PosW-1:0]            pos_q,
     input logic        [          1:0]            slack_q,
+    input logic                                   narrow_band,
     input logic                                   join_q,
     input logic        [ NumLinks-1:0]            meas_valid,
     input logic        [ NumLinks-1:0][MeasW-1:0] meas,
@@ -33,6 +34,8 @@ module ldr_frame_chk
   logic signed [MeasW-1:0] low;
   logic signed [MeasW-1:0] high;
   logic signed [MeasW-1:0] median;
+  logic signed [MeasW-1:0] ahead;
+  logic signed [MeasW-1:0] behind;
   logic        [      1:0] expected;
 
   always_comb begin
@@ -43,9 +46,16 @@ module ldr_frame_chk
     high = (code[0] < code[1]) ? code[1] : code[0];
     high = (high < code[2]) ? high : code[2];
     median = (low > high) ? low : high;
-    if (median >= ((&meas_valid) ? 3 : 2)) begin
+    if (narrow_band) begin
+      ahead  = (&meas_valid) ? 3 : 2;
+      behind = (&meas_valid) ? -2 : -1;
+    end else begin
+      ahead  = 4;
+      behind = -2;
+    end
+    if (median >= ahead) begin
       expected = 2'd2;
-    end else if (median <= ((&meas_valid) ? -2 : -1)) begin
+    end else if (median <= behind) begin
       expected = 2'd0;
     end else begin
       expected = 2'd1;
@@ -129,6 +139,12 @@ module ldr_frame_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) after_reset_q |-> !active && !running && !started);
 
   // LOCKED RULE
+  // Every channel must decide with the same band, so the band may change only around the frame
+  // edge and the first slot after a restart.
+  band_steady_in_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   running && active && (slot > SlotW'(1)) |-> $stable(narrow_band));
+
   slack_follows_median :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (mode_q == ModeLocked) && (pos_q == PosW'(DecidePos)) && !join_q
@@ -147,6 +163,7 @@ bind ldr_frame ldr_frame_chk #(
     .mode_q       (mode_q),
     .pos_q        (pos_q),
     .slack_q      (slack_q),
+    .narrow_band  (cfg.narrow_band),
     .join_q       (join_q),
     .meas_valid   (meas_valid),
     .meas         (meas),
