@@ -1076,61 +1076,115 @@ rebuilt, a further fault is detected (erasure mode) but cannot always be masked.
 Frame skew bound
 ----------------
 
-Frame edges of fault-free channels must stay within 3 cycles of each other. The locked
-rule that holds them there works on arrival codes in half cycles.
+Frame edges of fault-free channels must stay within 4 cycles of each other with the wide
+dead band, at every link phase, and within 3 cycles with the narrow dead band on links
+whose phase lies in its set below. The locked rule that holds them there works on arrival
+codes in half cycles.
 
 * Each link samples the marker toggle on both core clock edges. The first sampling edge at
   or after the toggle gives the code, so a remote edge ``t`` cycles after the local one
   reads as ``m = ceil(2 (t + p))`` half cycles, where ``p`` is the fixed fraction of a
   cycle by which the link delay exceeds ``LINK_COMP``.
 * ``LINK_COMP`` is programmed in half cycles per link and survives a restart. Its reset
-  value of 34 half cycles is the delay of the reference PHY at ``p`` = 0.
-* With all three links measured, the slack is 2 for a median of +3 or more, 0 for -2 or
-  less, and 1 otherwise. With a link missing (counted as 0), the slack is 2 for a median
-  of +2 or more, 0 for -1 or less, and 1 otherwise.
-
-The wide band with three codes is needed because a two-faced channel can push the channel
-between the other two to either side. With a band of half a cycle each side, two close
-channels then overtake each other in turn, moving by nearly a cycle a frame, and the third
-channel falls behind by up to the drift. A missing link means the faulty channel is silent
-at this receiver, and the narrow band is then safe.
-
-We prove the bound in two parts (:doc:`units/frame`, section Proofs). A frame-level model
-of three fault-free channels around the RTL slack rule shows that edges within 3 cycles are
-within 3 cycles again one frame later. An induction on one frame clock RTL shows that a
-locked channel takes exactly the step the model assumes from the markers it receives, and
-sends its own marker as the model assumes. Both proofs are unbounded, so the bound holds
-for every frame after the first one in which all fault-free channels are locked with their
-edges within 3 cycles. The model takes an independent phase for each direction of each
-link and has the following results at 4,096 cycles a frame.
+  value of 34 half cycles is the delay of the reference PHY at ``p`` = 0. Programmed to the
+  half-cycle step at or below the delay, it leaves ``p`` between 0 and just under half a
+  cycle.
+* The band is the agreed setting ``FRAME_BAND.NARROW``, voted like the other policy
+  settings and in force from the second frame edge after the write, at the same edge in
+  every channel. Its reset value 0 selects the wide band.
+* The slack is chosen from the median of the three codes, a missing link counting as 0, as
+  follows.
 
 .. list-table::
    :header-rows: 1
 
-   * - fourth channel
+   * - band
+     - links measured
+     - slack 2
+     - slack 0
+     - otherwise
+   * - wide
+     - any
+     - median +4 or more
+     - median -2 or less
+     - slack 1
+   * - narrow
+     - 3
+     - median +3 or more
+     - median -2 or less
+     - slack 1
+   * - narrow
+     - 0 to 2
+     - median +2 or more
+     - median -1 or less
+     - slack 1
+
+A code is only ever late, so a neighbour read as +4 or more is more than a cycle ahead for
+every ``p`` below half a cycle, and one read as -2 or less is at least a cycle behind. With
+the wide band a channel therefore never steps past the channel it read, whatever a
+two-faced channel shows, and the bound holds at every phase. The narrow band steps on +3,
+which can pass a neighbour read with ``p`` near half a cycle. A two-faced channel can then
+make two close channels overtake each other in turn while the third falls behind, and the
+spread has no bound. Near ``p`` = 0 the narrow band holds the edges closer.
+
+A marker of a fault-free channel lost to a link error leaves its receiver with the other
+fault-free code and possibly the faulty channel's, and the faulty channel can then hold it
+still for that frame. The bounds below therefore assume that at most one fault-free marker,
+at one receiver, is lost in any 9 frames with the wide band and in any 65 frames with the
+narrow band. With a marker lost in every frame on the same link no bound holds.
+
+We prove the bounds in two parts (:doc:`units/frame`, section Proofs). A frame-level model
+of three fault-free channels around the RTL slack rule shows that edges within the bound
+are within the bound again one frame later. An induction on one frame clock RTL shows that
+a locked channel takes exactly the step the model assumes from the markers it receives, in
+either band, and sends its own marker as the model assumes. Both proofs are unbounded, so
+the bound holds for every frame after the first one in which all fault-free channels are
+locked with their edges within it. The model takes an independent phase for each direction
+of each link and has the following results at 4,096 cycles a frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - band
+     - fourth channel
      - link phase ``p``
      - result
-   * - silent
-     - every phase from 0 to 63/64 cycle
+   * - wide
+     - silent or two-faced
+     - 0 to 31/64 cycle
+     - proved, 4 cycles
+   * - wide
+     - silent or two-faced, lost markers as above
+     - 0 to 31/64 cycle
+     - proved, 5 cycles, back within 4 cycles 8 frames after a loss (4-cycle target not met)
+   * - narrow
+     - silent
+     - 0 to 63/64 cycle
      - proved, 3 cycles
-   * - two-faced
-     - up to 6/64 cycle
+   * - narrow
+     - two-faced
+     - 0 to 6/64 cycle
      - proved, 3 cycles
-   * - two-faced
+   * - narrow
+     - silent or two-faced, lost markers as above
+     - 0 to 6/64 cycle
+     - proved, 4 cycles, back within 3 cycles 64 frames after a loss (3-cycle target not met)
+   * - narrow
+     - two-faced
      - 7/64 cycle and more
-     - not met, 3.05 cycles at 10/64 one frame after a start within 3 cycles
-   * - two-faced
-     - 31/64 cycle
-     - not met and not bounded, 6.4 cycles after 56 frames from aligned edges
+     - not met, above 3 cycles at 7/64 one frame after a start within 3 cycles
+   * - narrow
+     - two-faced
+     - 0 to 31/64 cycle
+     - not bounded, above 4 cycles 6 frames after aligned edges
 
-At 512 cycles a frame the two-faced bound is proved for phases up to 47/64 cycle.
+At 512 cycles a frame the wide band is proved for 4 cycles at phases up to 31/64, and the
+narrow band for 3 cycles with a silent channel at every phase and with a two-faced one up
+to 47/64.
 
 The spread is largest when two channels read a common neighbour with phases far apart. The
 frame-unit and top-level runs of the bound therefore give every link direction towards a
-higher channel number one phase and every other direction a second one. The phase pairs
-(towards higher, towards lower) are (0, 0.95) and (0.95, 0) cycle with a silent fourth
-channel, and (0, 0.09) and (0.09, 0) cycle with a two-faced one, each at ±100 ppm in every
-sign combination and measured against 3 cycles.
+higher channel number one phase and every other direction a second one.
 
 The proofs take the following as given:
 
@@ -1139,14 +1193,16 @@ The proofs take the following as given:
 * The marker of a fault-free channel reaches the phase detector
   ``LINK_COMP / 2 + ceil(2 (t + p)) / 2`` cycles after the local edge. Within 3/64 cycle
   before a sampling edge it may be seen on the next one.
-* A marker of a fault-free channel arrives once, with its fields as sent.
+* A marker of a fault-free channel arrives once, with its fields as sent, or is lost at one
+  receiver no more often than stated above.
 * At most one channel is faulty. Its markers may arrive at any time with any fields, and
   differently on each of its links (a two-faced sender).
 
 The model works in steps of 1/64 cycle. A real phase or edge lies between two steps, and
 its code is the code of the step below or one more, which the 3/64-cycle capture window of
 the model allows. The model therefore covers every phase between its steps, and it proves
-the spread to be at most 191 steps, so that the real spread is below 3 cycles.
+the spread to be at most 255 steps (wide), 191 steps (narrow) or 319 and 255 steps with
+lost markers, so that the real spread is below 4, 3, 5 and 4 cycles.
 
 The link RTL is checked for the third point and for the delay by a BMC of depth 24, at 16
 cycles a frame and a 2-cycle PHY (``make formal-link-marker``). With the receive clock
@@ -1155,9 +1211,10 @@ once, with its fields, 6 cycles plus the PHY latency after the sender's edge cyc
 nothing else arrives. With the 12-cycle PHY this is 18 cycles, which gives the reset value
 of 34 half cycles at ``p`` = 0.
 
-Note that ``p`` depends on the PHY and the line, and nothing in this design bounds it. Half
-a cycle of it can be taken out with ``LINK_COMP``, but the rest cannot, because one
-direction of a link cannot be told from the other. With a two-faced channel the 3-cycle
-bound is therefore met only on links whose phase is at most 6/64 cycle (195 ps) past a
-half-cycle step, with ``LINK_COMP`` programmed to that step. The start and late join are checked by simulation only, and no proof holds
-more than one frame clock RTL instance.
+Note that ``p`` depends on the PHY and the line, and nothing in this design measures it.
+Half a cycle of it can be taken out with ``LINK_COMP``, but the rest cannot, because one
+direction of a link cannot be told from the other. The wide band needs ``LINK_COMP`` at the
+half-cycle step at or below the delay and nothing more. The narrow band meets its bound
+with a two-faced channel only on links whose phase is at most 6/64 cycle (195 ps) past that
+step. The start and late join are checked by simulation only, and no proof holds more than
+one frame clock RTL instance.

@@ -92,41 +92,59 @@ after the local one reads as ``m = ceil(2 t)``.
 
 An arrival counts only when ``m`` is within ±16 codes (±8 cycles) and its frame number is
 the local one (one more for an arrival before the local edge). The window covers the
-3-cycle skew budget with margin, and because the phase is a full-width signed number a
+skew bounds below with margin, and because the phase is a full-width signed number a
 faulty marker far away is simply outside it and never wraps in. A link without a counted
 arrival reads 0.
 
 At position 96, past the last arrival that any compensation up to 127 half cycles can
-accept, the slack of the current frame is chosen from the median of the three codes.
+accept, the slack of the current frame is chosen from the median of the three codes and
+the dead band of the agreed band setting (``cfg.narrow_band``, register ``FRAME_BAND``).
+The setting is voted like the other policy settings and changes at the same frame edge in
+every channel, so all fault-free channels decide each frame with the same band.
 
 .. list-table::
    :header-rows: 1
 
-   * - links counted
+   * - band
+     - links counted
      - slack 2 (stretch)
      - slack 0 (shrink)
-     - dead band
-   * - 3
+   * - wide (reset value)
+     - any
+     - median +4 or more
+     - median -2 or less
+   * - narrow
+     - 3
      - median +3 or more
      - median -2 or less
-     - -1 to +2, a cycle each side
-   * - 0 to 2
+   * - narrow
+     - 0 to 2
      - median +2 or more
      - median -1 or less
-     - 0 and +1, half a cycle each side
 
 ``ldr_frame_slack`` does this as two majority votes, since the median of three is at least
-a value exactly when two of the codes are. The number of counted links is the channel's
-support.
+a value exactly when two of the codes are. A missing link counts as 0 and votes neither
+way, so with two links counted both codes must agree. The number of counted links is the
+channel's support.
 
-The narrow band alone would be better for the spread, but a two-faced channel defeats it.
-It can give the channel between the other two the vote it needs to move either way. With
-half a cycle each side, two fault-free channels less than a cycle apart can then be made to
-overtake each other in turn, while the third moves by only a cycle a frame less its drift
-and falls behind. With a cycle each side this needs the drift of a frame plus twice the
-link phase to exceed a cycle, which at 4,096 cycles a frame takes a phase above about 6/64
-cycle. With a link missing, the codes counted are from fault-free channels, and the narrow
-band holds the edges within 3 cycles at every link phase.
+A fault-free code is only ever late. A neighbour read as ``c`` lies more than
+``(c - 1) / 2 - p`` cycles ahead, where ``p`` is the part of a cycle by which the link delay
+exceeds ``link_comp`` (0 to just under half a cycle when ``link_comp`` is set to the
+half-cycle step below the delay). With ``c`` at least +4 that is more than a cycle at every
+``p``, and a code of -2 or less means a neighbour at least a cycle behind. A channel that
+follows the wide band therefore never steps past the channel it read, whatever the faulty
+channel shows, and this is what bounds it at every phase.
+
+The narrow band steps ahead on +3, which can pass a neighbour read with ``p`` near half a
+cycle. A two-faced channel can then give the channel between the other two the vote it
+needs, and two close channels overtake each other in turn while the third falls behind by
+the drift. Near ``p`` = 0 this cannot happen and the narrow band holds the edges closer, so
+it is the better choice for links programmed to the reference PHY.
+
+A marker lost to a link error leaves its receiver with the other fault-free code and
+possibly the faulty channel's, so the faulty channel can hold that receiver still for a
+frame when it should have moved. This adds up to a cycle to the spread, which then shrinks
+again over the following frames. The bounds of each case are given under `Proofs`_.
 
 Initial synchronization
 -----------------------
@@ -262,6 +280,8 @@ Constants
      - 3 cycles
    * - frames without support before listening again
      - 4
+   * - dead band after reset
+     - wide
 
 Verification
 ------------
@@ -315,9 +335,12 @@ checker ``ldr_frame_chk`` checks the time base and recomputes the median rule ev
      - 4,096
      - spread at most 2.44 cycles, within the 3-cycle target
    * - skew model of the proof, 200,000 frames of random drift, synchronizer and faulty
-       codes, two-faced at phases up to 6/64 and silent at any phase
+       codes. Wide band at phases up to 31/64: two-faced, silent, and two-faced with a lost
+       marker in at most one of 9 frames. Narrow band: two-faced at phases up to 6/64,
+       silent at any phase, and two-faced with a lost marker in at most one of 65 frames
      - model
-     - largest spread 2.86 and 2.73 cycles, ``skew_bound`` never fired
+     - largest spread, wide 3.52, 3.63 and 4.00 cycles, narrow 2.88, 2.38 and 3.14 cycles,
+       ``skew_bound`` never fired
    * - edge records, one frame clock with scripted arrivals: coarse beacons from sub-frames 0
        and the last, running markers 3 cycles apart, a record four frames old
      - 512 and 4,096
@@ -359,12 +382,10 @@ Proofs
 The skew bound is proved in two parts, both run by ``make formal-frame``. The skew model
 steps three fault-free clocks one frame at a time around the ``ldr_frame_slack`` of the
 RTL. The locked proof checks one ``ldr_frame`` cycle by cycle and shows that, once locked,
-it takes exactly the step the model assumes. The model shows that edges within 3 cycles
-stay within 3 cycles, at every link phase with a silent fourth channel and up to 6/64 cycle
-with a two-faced one. The locked proof needs remote edges within 3 cycles in the frame it
-steps, which the model gives for the frame before, so the two together hold frame after
-frame from the first frame in which every fault-free channel is locked with its edges
-within 3 cycles.
+it takes exactly the step the model assumes. The locked proof needs remote edges within 5
+cycles in the frame it steps, which the model gives for the frame before in every case
+below, so the two together hold frame after frame from the first frame in which every
+fault-free channel is locked with its edges within the bound of its band.
 
 **Skew model.** ``ldr_frame_skew_fv`` keeps the edges of the three fault-free channels in
 steps of 1/64 cycle, relative to channel 0. Each direction of each link has its own fixed
@@ -376,76 +397,213 @@ phase ``p`` of 0 to ``LinkPhase`` steps, chosen freely in the first frame. In ea
   steps before a sampling edge of either synchronizer;
 * the faulty channel's code at each receiver is any 6-bit value, or missing, and with
   ``Silent`` set it is always missing;
-* each channel's next edge moves by its slack minus one cycle plus its drift.
+* with ``LostOnce`` set, one fault-free marker at one receiver may be missing in one frame
+  of the run, any frame;
+* each channel's next edge moves by its slack minus one cycle plus its drift, with the band
+  given by ``Narrow``.
 
-The start is any set of edges within 191 steps of each other, so the bound is proved to be
-inductive and not only reachable from one start. The property ``skew_bound`` is a spread of
-at most 191 steps. The steps are a quantization of continuous time. A real edge or phase
+The start is any set of edges within ``StartSteps`` of each other, 255 steps for the wide
+band and 191 for the narrow one, so each bound is proved to be inductive and not only
+reachable from one start. The property ``skew_bound`` is a spread of at most ``SpreadMax``
+cycles less one step. The steps are a quantization of continuous time. A real edge or phase
 lies between two steps, and its code is either the code of the step below or one more.
 ``LateWindow`` is 3 steps, which gives the model that choice for the rounding of the edge
 and of the phase and leaves one step for the synchronizer. A real spread is at most one step
-more than the model's, so 191 steps in the model is below 3 cycles in the design. ``make
-test-frame`` also runs the model in Verilator over 200,000 random frames, once with a
-two-faced channel at phases up to 6/64 and once with a silent channel at any phase.
+more than the model's, so 255 steps in the model is below 4 cycles in the design and 191
+below 3.
+
+**Lost markers.** Every-frame losses cannot be bounded. With the same link losing its
+marker in every frame the faulty channel holds the lowest channel still for good, and the
+others drift away from it. We therefore prove three lemmas and compose them.
+
+* Without losses the bound of the band is inductive (``wide_twofaced``, ``narrow_twofaced``).
+* From any start within that bound, one lost marker in any frame leaves the spread within
+  a second bound in every later frame, as long as no further marker is lost
+  (``wide_lost``, ``narrow_lost``).
+* From any start within the second bound, a frame without a lost marker either takes the
+  spread below the first bound or reduces it by at least ``StepDown`` steps (``wide_lost_step``
+  and ``narrow_lost_step``, a BMC of one frame).
+
+After a lost marker the spread is back within the first bound at the latest after
+(second bound - first bound) / ``StepDown`` frames without a loss, and from there the next
+loss starts again from the first lemma. The resulting assumption is the weakest of this form
+that the lemmas give.
+
+.. list-table::
+   :header-rows: 1
+
+   * - band
+     - link phase ``p``
+     - lost markers
+     - bound
+   * - wide
+     - 0 to 31/64
+     - at most one in any 9 frames
+     - 5 cycles (319 steps), back within 4 cycles 8 frames after the loss
+   * - narrow
+     - 0 to 6/64
+     - at most one in any 65 frames
+     - 4 cycles (255 steps), back within 3 cycles 64 frames after the loss
+
+The lost marker is a real miss of the 4-cycle and 3-cycle targets. In the frame of the loss
+the receiver has one fault-free code and possibly the faulty one, which it cannot tell from
+two fault-free codes with a silent fourth channel. A rule that moves on one code lets the
+faulty channel push it a cycle, and a rule that needs both lets the faulty channel hold it
+still, so either way one lost marker can cost about a cycle. The model confirms that a
+single loss is not bounded by 4.75 cycles in the wide band nor by 3.75 in the narrow one.
+The narrow band recovers slowly because a two-faced channel can still make the two upper
+channels overtake each other at phases up to 6/64, so the spread shrinks by as little as
+one step a frame.
 
 .. list-table::
    :header-rows: 1
 
    * - task
+     - band
      - fourth channel
      - drift per frame
      - link phase
-     - engine
+     - start
+     - check
      - result
-   * - ``silent``
+   * - ``wide_silent``
+     - wide
      - silent
-     - 27/64 (4,096-cycle frame)
-     - every phase, 0 to 63/64
-     - abc pdr
-     - proved, unbounded, 49 s
-   * - ``twofaced``
-     - any, including two-faced
      - 27/64
-     - up to 6/64
-     - abc pdr
-     - proved, unbounded, 143 s
-   * - ``twofaced_limit``
+     - 0 to 31/64
+     - 255
+     - 255 (4 cycles)
+     - proved, abc pdr, 10 s
+   * - ``wide_twofaced``
+     - wide
      - any
      - 27/64
-     - up to 7/64
-     - smtbmc yices, depth 16
-     - counterexample expected and found, 192 steps after 1 frame, 1 s
-   * - ``silent512``
+     - 0 to 31/64
+     - 255
+     - 255
+     - proved, abc pdr, 15 s
+   * - ``wide_lost``
+     - wide
+     - any, one lost marker
+     - 27/64
+     - 0 to 31/64
+     - 255
+     - 319 (5 cycles)
+     - proved, abc pdr, 48 s
+   * - ``wide_lost_step``
+     - wide
+     - any
+     - 27/64
+     - 0 to 31/64
+     - 319
+     - above 255, 8 steps less a frame
+     - proved, smtbmc yices, depth 4 (one frame), 1 s
+   * - ``narrow_silent``
+     - narrow
      - silent
-     - 4/64 (512-cycle frame)
-     - every phase
-     - abc pdr
-     - proved, unbounded, 48 s
-   * - ``twofaced512``
+     - 27/64
+     - 0 to 63/64
+     - 191
+     - 191 (3 cycles)
+     - proved, abc pdr, 8 s
+   * - ``narrow_twofaced``
+     - narrow
+     - any
+     - 27/64
+     - 0 to 6/64
+     - 191
+     - 191
+     - proved, abc pdr, 18 s
+   * - ``narrow_lost``
+     - narrow
+     - any, one lost marker
+     - 27/64
+     - 0 to 6/64
+     - 191
+     - 255 (4 cycles)
+     - proved, abc pdr, 37 s
+   * - ``narrow_lost_step``
+     - narrow
+     - any
+     - 27/64
+     - 0 to 6/64
+     - 255
+     - above 191, 1 step less a frame
+     - proved, smtbmc yices, depth 4 (one frame), under 1 s
+   * - ``narrow_twofaced_limit``
+     - narrow
+     - any
+     - 27/64
+     - 0 to 31/64
+     - 0 (aligned)
+     - 255
+     - counterexample expected and found after 6 frames, smtbmc yices, depth 8, 1 s
+   * - ``wide_silent512``
+     - wide
+     - silent
+     - 4/64
+     - 0 to 31/64
+     - 255
+     - 255
+     - proved, abc pdr, 6 s
+   * - ``wide_twofaced512``
+     - wide
      - any
      - 4/64
-     - up to 47/64
-     - abc pdr
-     - proved, unbounded, 63 s
+     - 0 to 31/64
+     - 255
+     - 255
+     - proved, abc pdr, 7 s
+   * - ``narrow_silent512``
+     - narrow
+     - silent
+     - 4/64
+     - 0 to 63/64
+     - 191
+     - 191
+     - proved, abc pdr, 5 s
+   * - ``narrow_twofaced512``
+     - narrow
+     - any
+     - 4/64
+     - 0 to 47/64
+     - 191
+     - 191
+     - proved, abc pdr, 7 s
    * - ``slack_symmetry``
+     - either
      - ``ldr_frame_slack`` alone
      -
      -
-     - abc pdr
-     - proved, under 1 s
+     -
+     -
+     - proved, abc pdr, under 1 s
 
-The times were taken on a shared machine under load. A drift of 27/64 cycle is more than
-the 0.41 cycles that 100 ppm gives over a 4,096-cycle frame with 2 slack cycles, and 4/64 is
-more than the 0.05 cycles of a 512-cycle frame. ``twofaced_limit`` keeps the first phase
-at which the bound is lost in the flow, and it fails its target if the counterexample
-disappears. ``slack_symmetry`` shows that the slack does not depend on which link carries
-which code, so the model may put the faulty channel on link 2 of every receiver.
+All proved tasks are unbounded except the two one-frame lemmas. The times were taken by
+``make formal-frame`` on a shared machine, 2 min 53 s for the whole target including the
+locked proofs. A drift of 27/64 cycle is more than the 0.41 cycles that 100 ppm gives over
+a 4,096-cycle frame with 2 slack cycles, and 4/64 is more than the 0.05 cycles of a
+512-cycle frame. ``narrow_twofaced_limit`` keeps in the flow the defect that the wide band
+removes. With the narrow band, a two-faced channel and phases up to 31/64, the spread
+passes 4 cycles 6 frames after aligned edges, and it fails its target if the
+counterexample disappears. ``slack_symmetry`` shows for both bands that the slack does not
+depend on which link carries which code, so the model may put the faulty channel on link 2
+of every receiver.
 
-Beyond 6/64 the two-faced bound is a miss. We ran the model by hand as a BMC (not in any
-make target) to measure it. At 10/64 the spread reaches 3.05 cycles one frame after a start
-within 3 cycles. At phases up to 31/64 it has no bound, and it passes 6.4 cycles after 56
-frames from aligned edges. The same runs with the narrow band in every case (the plan's
-rule) were worse: with a two-faced channel the bound failed at every phase, including 0.
+Beyond these sets we measured the following by hand with the model (not in any make
+target).
+
+* The wide band without losses holds 251 steps (3.92 cycles) at phases up to 31/64 and
+  fails 245, and at 512 cycles a frame it fails 3 cycles.
+* The wide band at phases up to 63/64, that is with ``link_comp`` half a cycle short, fails
+  5 and 6 cycles from starts within those bounds. RESULT_W63
+* The narrow band with a two-faced channel fails 3 cycles at 7/64 one frame after a start
+  within 3 cycles, and at phases up to 31/64 it has no bound (6.4 cycles after 56 frames
+  from aligned edges).
+
+``make test-frame`` also runs the model in Verilator over 200,000 random frames for each
+band with a silent channel, a two-faced channel, and a two-faced channel with lost markers
+at the largest rate of the table above.
 
 **Locked proof.** The harness ``ldr_frame_rtl_fv`` holds one ``ldr_frame`` with
 ``cfg.link_comp`` at ``LinkCompReset`` (34 half cycles, ``L`` = 17) and a reference of the locked rule
@@ -455,9 +613,10 @@ follows:
 
 * Links 0 and 1 stand for fault-free channels. While the channel runs, each delivers
   exactly one marker a frame, with the local frame number and a running state, between
-  ``L - 3`` and ``L + 4`` cycles after the local edge, with either value of ``early``.
-  This is any remote edge within 3 cycles, in any order and with any drift from frame to
+  ``L - 5`` and ``L + 6`` cycles after the local edge, with either value of ``early``.
+  This is any remote edge within 5 cycles, in any order and with any drift from frame to
   frame, plus the synchronizer cycle.
+* The band setting is free in every cycle.
 * Link 2 is free in every cycle (arrivals, kind, frame number, state, sub-frame and
   ``aligned``), which covers a two-faced channel.
 * Before the channel locks, every input is free. The reference starts at the first locked
@@ -467,7 +626,8 @@ From that edge on, the proof shows the following at 512 and at 4,096 cycles a fr
 
 * every frame lasts exactly ``FrameCycles - 1`` cycles plus the slack the reference chose,
   and the channel never leaves the locked state;
-* the slack decided at position 96 equals the reference's median rule on the held codes;
+* the slack decided at position 96 equals the reference's median rule on the held codes,
+  with the band of that cycle;
 * at the decision, links 0 and 1 are counted with the code twice the arrival cycle, less
   ``early`` and ``link_comp``, and link 2 is either missing or within ±16 codes;
 * the channel sends its marker in every edge cycle and in no other, with state 3 or 4 and
@@ -521,29 +681,32 @@ or is a property of the clocks and links stated in the specification.
        the start.
    * - drift per frame
      - clock assumption of ±100 ppm
-   * - remote edges within 3 cycles (locked proof)
+   * - remote edges within 5 cycles (locked proof)
      - skew model, for the frame before
-   * - every fault-free channel locked with its edges within 3 cycles
+   * - every fault-free channel locked with its edges within the bound of its band
      - not proved, see the start argument above
+   * - at most one lost fault-free marker in 9 or 65 frames
+     - link error rate, a property of the line
 
 Not covered:
 
 * No proof holds three frame clock RTL instances at once. A BMC of one instance from
   reset reaches only about 75 cycles in a minute, far from the first locked frame, so we
   did not try one with four.
-* With a two-faced channel the skew bound is proved only for ``p`` up to 6/64 cycle past a
-  half-cycle step of ``link_comp`` at 4,096 cycles a frame. In the real link ``p`` is the
-  phase of the PHY's recovered clock behind the sender's clock, which nothing in the design
-  bounds. The half-cycle part can be programmed into ``LINK_COMP``, if the phase is known,
-  but the rest cannot.
+* Both bands need ``LINK_COMP`` at the half-cycle step at or below the delay, and the
+  narrow band with a two-faced channel needs ``p`` at most 6/64 cycle past it. In the real
+  link ``p`` is the phase of the PHY's recovered clock behind the sender's clock, which
+  nothing in the design measures. The half-cycle part can be programmed into ``LINK_COMP``,
+  if the phase is known, but the rest cannot.
 * The link proof is bounded and uses one clock, so the crossing from the recovered clock
   and the falling-edge stages are argued, not proved.
 * The skew model rounds edge positions to its step and moves all channels one frame at a
   time.
 * The start argument above is not proved formally. It is checked by the scenarios listed.
-* A marker of a fault-free channel lost to a link error leaves that link missing for one
-  frame, and that receiver then decides with the narrow band. The model does not combine
-  this with a faulty fourth channel.
+* With a lost marker the spread exceeds the target of the band (5 cycles wide, 4 narrow)
+  for up to 8 or 64 frames. The lost-marker bounds are composed by hand from three lemmas,
+  and the locked proof has both fault-free links deliver in every frame, so the frame with
+  the loss is checked on the RTL only through the rule it shares with a silent link 2.
 * A faulty channel combined with a fault-free channel held in reset is outside the single
   fault hypothesis. A group that formed then may drop its frame and start again, within
   the time budget after the last reset release.

@@ -4,7 +4,7 @@ module ldr_frame_rtl_fv
   import ldr_frame_pkg::*;
 #(
     parameter  int unsigned FrameCycles = 512,
-    parameter  int          SkewMax     = 4,
+    parameter  int          SkewMax     = 5,
     localparam int unsigned CountW      = $clog2(FrameCycles) + 2
 ) (
     input logic clk_i,

@@ -8,7 +8,7 @@ module ldr_frame_rtl_fv_tb;
   parameter int unsigned FrameCycles = 512;
 
   localparam int CompCycles = int'(LinkCompReset) / 2;
-  localparam int SkewMax = 4;
+  localparam int SkewMax = 5;
   localparam int CheckedEdges = 400;
 
   logic                                     clk;

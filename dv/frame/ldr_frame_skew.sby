@@ -1,28 +1,39 @@
 [tasks]
-wide_silent
-wide_twofaced
-narrow_silent
-narrow_twofaced
+wide_silent prove
+wide_twofaced prove
+wide_lost prove
+wide_lost_step step
+narrow_silent prove
+narrow_twofaced prove
+narrow_lost prove
+narrow_lost_step step
 narrow_twofaced_limit
-wide_silent512
-wide_twofaced512
-narrow_silent512
-narrow_twofaced512
-slack_symmetry
+wide_silent512 prove
+wide_twofaced512 prove
+narrow_silent512 prove
+narrow_twofaced512 prove
+slack_symmetry prove
 
 [options]
-~narrow_twofaced_limit: mode prove
+prove: mode prove
+step: mode bmc
+step: depth 4
 narrow_twofaced_limit: mode bmc
 narrow_twofaced_limit: depth 8
 narrow_twofaced_limit: expect fail
 
 [engines]
-~narrow_twofaced_limit: abc pdr
+prove: abc pdr
+step: smtbmc yices
 narrow_twofaced_limit: smtbmc yices
 
 [script]
 wide_silent: read_slang -G Silent=1 -G LinkPhase=31 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
 wide_twofaced: read_slang -G LinkPhase=31 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
+wide_lost: read_slang -G SpreadMax=5 -G StartSteps=255 -G LostOnce=1 -G LinkPhase=31 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
+wide_lost_step: read_slang -G StartSteps=319 -G StepDown=8 -G StepDownAbove=255 -G LinkPhase=31 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
+narrow_lost: read_slang -G Narrow=1 -G SpreadMax=4 -G StartSteps=191 -G LostOnce=1 -G LinkPhase=6 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
+narrow_lost_step: read_slang -G Narrow=1 -G SpreadMax=4 -G StartSteps=255 -G StepDown=1 -G StepDownAbove=191 -G LinkPhase=6 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
 narrow_silent: read_slang -G Narrow=1 -G SpreadMax=3 -G Silent=1 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
 narrow_twofaced: read_slang -G Narrow=1 -G SpreadMax=3 -G LinkPhase=6 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv
 narrow_twofaced_limit: read_slang -G Narrow=1 -G StartSteps=0 -G LinkPhase=31 --top ldr_frame_skew_fv ldr_pkg.sv ldr_frame_pkg.sv ldr_frame_slack.sv ldr_frame_skew_fv.sv

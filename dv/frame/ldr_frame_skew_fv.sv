@@ -13,6 +13,9 @@ module ldr_frame_skew_fv
     parameter bit Silent = 1'b0,  // the fourth channel sends nothing
     parameter bit Narrow = 1'b0,  // band setting
     parameter int LostGap = 0,  // frames from one lost fault-free marker to the next, 0 for none
+    parameter bit LostOnce = 1'b0,  // a single lost marker in the whole run, in any frame
+    parameter int StepDown = 0,  // steps the spread must lose in one frame, 0 for no check
+    parameter int StepDownAbove = SpreadSteps,  // spread above which it must lose them
     localparam int Good = NumChannels - 1,
     localparam int Half = Unit / 2,
     localparam int StartOffset = SpreadMax * Unit,
@@ -52,6 +55,10 @@ module ldr_frame_skew_fv
   logic        [    Good-1:0][      1:0][UnitW-1:0] phase_q;
   logic        [    Good-1:0]                       phase_ok;
   logic        [         7:0]                       since_lost_q = 8'(LostGap);
+  logic                                             lost_done_q = 1'b0;
+  logic                                             opening_q = 1'b0;
+  logic                                             second_q = 1'b0;
+  logic signed [    PosW-1:0]                       spread_open_q;
   logic                                             lost_ok;
 
   // QUANTIZED MEASUREMENT
@@ -113,8 +120,18 @@ module ldr_frame_skew_fv
   always_ff @(posedge clk_i) begin
     if (|lost_i) begin
       since_lost_q <= '0;
+      lost_done_q  <= 1'b1;
     end else if (since_lost_q < 8'(LostGap)) begin
       since_lost_q <= since_lost_q + 1'b1;
+    end
+  end
+
+  // FIRST STEP
+  always_ff @(posedge clk_i) begin
+    opening_q <= first_q;
+    second_q  <= opening_q;
+    if (opening_q) begin
+      spread_open_q <= spread;
     end
   end
 
@@ -147,7 +164,8 @@ module ldr_frame_skew_fv
                     (link_phase_i[i][1] <= UnitW'(LinkPhase)) && (!Silent || !fault_valid_i[i]);
     end
     lost_ok = ($countones(lost_i) <= 1) &&
-              ((lost_i == '0) || ((LostGap != 0) && (since_lost_q >= 8'(LostGap - 1))));
+              ((lost_i == '0) || (LostOnce && !lost_done_q) ||
+               ((LostGap != 0) && (since_lost_q >= 8'(LostGap - 1))));
     highest = edge_q[0];
     lowest  = edge_q[0];
     for (int i = 1; i < Good; i++) begin
@@ -173,6 +191,13 @@ module ldr_frame_skew_fv
 
   // Frame edges of the fault-free channels stay within SpreadSteps of each other.
   skew_bound :
-  assert property (@(posedge clk_i) first_q || (spread <= PosW'(SpreadSteps)));
+  assert property (@(posedge clk_i) first_q || (StepDown != 0) || (spread <= PosW'(SpreadSteps)));
+
+  // From any start within StartSteps and above StepDownAbove, one frame later the spread is
+  // StepDown less or within StepDownAbove.
+  step_down :
+  assert property (@(posedge clk_i) (StepDown == 0) || !second_q ||
+                   (spread_open_q <= PosW'(StepDownAbove)) || (spread <= PosW'(StepDownAbove)) ||
+                   (spread <= spread_open_q - PosW'(StepDown)));
 
 endmodule

@@ -8,16 +8,17 @@ module ldr_frame_skew_tb;
   localparam int Unit = 64;
   localparam int WidePhase = 31;
   localparam int NarrowPhase = 6;
-  localparam int LostGap = 8;
-  localparam int Models = 5;
+  localparam int LostGapWide = 9;
+  localparam int LostGapNarrow = 65;
+  localparam int Models = 6;
 
   // MODELS
-  // Wide two-faced, wide silent, wide with lost markers, narrow two-faced, narrow silent
   localparam int TwoFacedWide = 0;
   localparam int SilentWide = 1;
   localparam int LostWide = 2;
   localparam int TwoFacedNarrow = 3;
   localparam int SilentNarrow = 4;
+  localparam int LostNarrow = 5;
 
   logic                                    clk;
   logic [Good-1:0][      6:0]              drift;
@@ -27,14 +28,16 @@ module ldr_frame_skew_tb;
   logic [Good-2:0][      9:0]              start_wide;
   logic [Good-2:0][      9:0]              start_narrow;
   logic [Good-1:0][      1:0][        5:0] phase        [Models];
-  logic [Good-1:0][      1:0]              lost;
+  logic [Good-1:0][      1:0]              lost_wide;
+  logic [Good-1:0][      1:0]              lost_narrow;
   logic                                    any_narrow;
   logic [Good-1:0]                         any_valid;
   logic [Good-1:0][MeasW-1:0]              any_meas;
   int                                      worst        [Models];
   int                                      rate         [Good];
-  int                                      since_lost;
-  int                                      lost_count;
+  int                                      since_wide;
+  int                                      since_narrow;
+  int                                      lost_count     [2];
 
   ldr_frame_skew_fv #(
       .LinkPhase(WidePhase)
@@ -64,8 +67,9 @@ module ldr_frame_skew_tb;
   );
 
   ldr_frame_skew_fv #(
+      .SpreadMax(5),
       .LinkPhase(WidePhase),
-      .LostGap  (LostGap)
+      .LostGap  (LostGapWide)
   ) u_lost_wide (
       .clk_i        (clk),
       .drift_i      (drift),
@@ -74,7 +78,7 @@ module ldr_frame_skew_tb;
       .late_i       (late),
       .start_i      (start_wide),
       .link_phase_i (phase[LostWide]),
-      .lost_i       (lost)
+      .lost_i       (lost_wide)
   );
 
   ldr_frame_skew_fv #(
@@ -107,6 +111,22 @@ module ldr_frame_skew_tb;
       .lost_i       ('0)
   );
 
+  ldr_frame_skew_fv #(
+      .SpreadMax(4),
+      .LinkPhase(NarrowPhase),
+      .Narrow   (1'b1),
+      .LostGap  (LostGapNarrow)
+  ) u_lost_narrow (
+      .clk_i        (clk),
+      .drift_i      (drift),
+      .fault_valid_i(fault_valid),
+      .fault_meas_i (fault_meas),
+      .late_i       (late),
+      .start_i      (start_narrow),
+      .link_phase_i (phase[LostNarrow]),
+      .lost_i       (lost_narrow)
+  );
+
   ldr_frame_skew_sym_fv u_symmetry (
       .clk_i   (clk),
       .narrow_i(any_narrow),
@@ -129,9 +149,13 @@ module ldr_frame_skew_tb;
       any_meas[i] = MeasW'($urandom_range(31));
     end
     any_narrow = 1'($urandom_range(1));
-    lost = '0;
-    if ((since_lost >= LostGap - 1) && ($urandom_range(3) == 0)) begin
-      lost[$urandom_range(Good-1)][$urandom_range(1)] = 1'b1;
+    lost_wide   = '0;
+    lost_narrow = '0;
+    if ((since_wide >= LostGapWide - 1) && ($urandom_range(3) == 0)) begin
+      lost_wide[$urandom_range(Good-1)][$urandom_range(1)] = 1'b1;
+    end
+    if ((since_narrow >= LostGapNarrow - 1) && ($urandom_range(3) == 0)) begin
+      lost_narrow[$urandom_range(Good-1)][$urandom_range(1)] = 1'b1;
     end
     for (int i = 0; i < Good - 1; i++) begin
       start_wide[i]   = 10'(224 + $urandom_range(64));
@@ -145,20 +169,22 @@ module ldr_frame_skew_tb;
       SilentWide: return u_silent_wide.first_q ? 0 : int'(u_silent_wide.spread);
       LostWide: return u_lost_wide.first_q ? 0 : int'(u_lost_wide.spread);
       TwoFacedNarrow: return u_twofaced_narrow.first_q ? 0 : int'(u_twofaced_narrow.spread);
-      default: return u_silent_narrow.first_q ? 0 : int'(u_silent_narrow.spread);
+      SilentNarrow: return u_silent_narrow.first_q ? 0 : int'(u_silent_narrow.spread);
+      default: return u_lost_narrow.first_q ? 0 : int'(u_lost_narrow.spread);
     endcase
   endfunction
 
   initial begin
     void'($urandom(7));
-    since_lost = LostGap;
-    lost_count = 0;
+    since_wide = LostGapWide;
+    since_narrow = LostGapNarrow;
+    lost_count = '{0, 0};
     for (int m = 0; m < Models; m++) begin
       worst[m] = 0;
       for (int i = 0; i < Good; i++) begin
         for (int d = 0; d < 2; d++) begin
           case (m)
-            TwoFacedNarrow: phase[m][i][d] = 6'($urandom_range(NarrowPhase));
+            TwoFacedNarrow, LostNarrow: phase[m][i][d] = 6'($urandom_range(NarrowPhase));
             SilentNarrow: phase[m][i][d] = 6'($urandom_range(Unit - 1));
             default: phase[m][i][d] = 6'($urandom_range(WidePhase));
           endcase
@@ -171,11 +197,17 @@ module ldr_frame_skew_tb;
     for (int frame = 0; frame < Frames; frame++) begin
       #1 clk = 1'b1;
       #1 clk = 1'b0;
-      if (lost != '0) begin
-        since_lost = 0;
-        lost_count++;
+      if (lost_wide != '0) begin
+        since_wide = 0;
+        lost_count[0]++;
       end else begin
-        since_lost++;
+        since_wide++;
+      end
+      if (lost_narrow != '0) begin
+        since_narrow = 0;
+        lost_count[1]++;
+      end else begin
+        since_narrow++;
       end
       for (int m = 0; m < Models; m++) begin
         if (spread_of(m) > worst[m]) worst[m] = spread_of(m);
@@ -185,9 +217,10 @@ module ldr_frame_skew_tb;
     $display("skew model: %0d frames, largest spread in cycles", Frames);
     $display("  wide: %0.3f two-faced, %0.3f silent, %0.3f with %0d lost markers",
              real'(worst[TwoFacedWide]) / real'(Unit), real'(worst[SilentWide]) / real'(Unit),
-             real'(worst[LostWide]) / real'(Unit), lost_count);
-    $display("  narrow: %0.3f two-faced, %0.3f silent", real'(worst[TwoFacedNarrow]) / real'(Unit),
-             real'(worst[SilentNarrow]) / real'(Unit));
+             real'(worst[LostWide]) / real'(Unit), lost_count[0]);
+    $display("  narrow: %0.3f two-faced, %0.3f silent, %0.3f with %0d lost markers",
+             real'(worst[TwoFacedNarrow]) / real'(Unit), real'(worst[SilentNarrow]) / real'(Unit),
+             real'(worst[LostNarrow]) / real'(Unit), lost_count[1]);
     $display("PASS skew_model");
     $finish;
   end

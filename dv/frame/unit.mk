@@ -33,9 +33,10 @@ lint-frame:
 # link direction, in each band. The locked proofs check the frame clock RTL cycle by cycle
 # against its reference, by 8-step induction. narrow_twofaced_limit must find its
 # counterexample, the narrow band losing the wide band's bound at phases near half a cycle.
-FRAME_SKEW_TASKS := wide_silent wide_twofaced narrow_silent narrow_twofaced \
-                    narrow_twofaced_limit wide_silent512 wide_twofaced512 narrow_silent512 \
-                    narrow_twofaced512 slack_symmetry
+FRAME_SKEW_TASKS := wide_silent wide_twofaced wide_lost wide_lost_step narrow_silent \
+                    narrow_twofaced narrow_lost narrow_lost_step narrow_twofaced_limit \
+                    wide_silent512 wide_twofaced512 narrow_silent512 narrow_twofaced512 \
+                    slack_symmetry
 
 formal-frame:
 	@mkdir -p $(FRAME_DIR)
