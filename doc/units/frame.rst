@@ -596,7 +596,9 @@ target).
 * The wide band without losses holds 251 steps (3.92 cycles) at phases up to 31/64 and
   fails 245, and at 512 cycles a frame it fails 3 cycles.
 * The wide band at phases up to 63/64, that is with ``link_comp`` half a cycle short, fails
-  5 and 6 cycles from starts within those bounds. RESULT_W63
+  5 and 6 cycles from starts within those bounds and passes 7 cycles 15 frames after
+  aligned edges. We take it as unbounded there, so the wide band needs ``link_comp`` at
+  the half-cycle step at or below the delay.
 * The narrow band with a two-faced channel fails 3 cycles at 7/64 one frame after a start
   within 3 cycles, and at phases up to 31/64 it has no bound (6.4 cycles after 56 frames
   from aligned edges).
