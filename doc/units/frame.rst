@@ -426,8 +426,9 @@ others drift away from it. We therefore prove three lemmas and compose them.
 
 After a lost marker the spread is back within the first bound at the latest after
 (second bound - first bound) / ``StepDown`` frames without a loss, and from there the next
-loss starts again from the first lemma. The resulting assumption is the weakest of this form
-that the lemmas give.
+loss starts again from the first lemma. This is the shortest gap between losses that these
+lemmas give. A direct proof with a count of frames since the last loss might allow a shorter
+one, but abc pdr did not finish it within 15 minutes for a gap of 8 frames.
 
 .. list-table::
    :header-rows: 1
@@ -605,7 +606,7 @@ target).
 
 ``make test-frame`` also runs the model in Verilator over 200,000 random frames for each
 band with a silent channel, a two-faced channel, and a two-faced channel with lost markers
-at the largest rate of the table above.
+at the largest rate of the table above (``LostGap``, the frames from one loss to the next).
 
 **Locked proof.** The harness ``ldr_frame_rtl_fv`` holds one ``ldr_frame`` with
 ``cfg.link_comp`` at ``LinkCompReset`` (34 half cycles, ``L`` = 17) and a reference of the locked rule
