@@ -64,16 +64,33 @@ module ldr_scrub_wb
 
   assign flight_push = active_i && rd_fire_i;
 
+  logic head_match;
+  logic flight_late;
+
   // A result is ours when its kind and transmit slot match the oldest read. Fillers of
   // unused slots of the same kind are skipped this way.
-  assign match_o = active_i && res_valid_i && (res_kind_i == Kind) && (flight_count_q != '0) &&
+  assign head_match = res_valid_i && (res_kind_i == Kind) && (flight_count_q != '0) &&
       (res_tx_slot_i == flight_slot_q[flight_rd_q]);
+  assign match_o = active_i && head_match;
+
+  // The ages are taken from a copy of the share stamp registered one cycle ahead, which
+  // keeps the stamp input off the path to the loss count. The share stamp is reset with
+  // this unit and advances by exactly one per active cycle, so the copy always equals it.
+  logic [StampW-1:0] stamp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= rd_stamp_i + StampW'(active_i);
+    end
+  end
 
   // A read that the share array did not take (zeroing pass) never returns a result, so its
   // entry is dropped once it is overdue to keep the later reads paired.
-  assign flight_age = rd_stamp_i - flight_stamp_q[flight_rd_q];
-  assign expire = active_i && (flight_count_q != '0) && !match_o &&
-      (flight_age > StampW'(ResultAge));
+  assign flight_age = stamp_q - flight_stamp_q[flight_rd_q];
+  assign flight_late = (flight_count_q != '0) && (flight_age > StampW'(ResultAge));
+  assign expire = flight_late && active_i && !match_o;
   assign flight_pop = match_o || expire;
   assign match_uncorr_o = res_uncorr_i;
   assign match_last_o = flight_last_q[flight_rd_q];
@@ -198,11 +215,18 @@ module ldr_scrub_wb
   // LOST WRITE-BACKS
   // A full queue, a push past the drop window or a read with no result leaves the word
   // unrepaired. An overdue read and a lost push are two words and can meet in one cycle.
-  logic lost_push;
+  // The losses are formed from registers first and only then selected by the inputs, with
+  // active_i last, because the count reaches the unit's output in the same cycle.
+  logic       keep_lost;
+  logic       pop_lost;
+  logic       push_lost;
+  logic [1:0] active_lost;
 
-  assign queue_age = rd_stamp_i - queue_stamp_q[queue_rd_q];
-  assign lost_push = (active_i && keep_q && queue_full && !queue_pop) ||
-      (queue_pop && (queue_age >= StampW'(WindowSlots)));
-  assign lost_o = 2'(expire) + 2'(lost_push);
+  assign queue_age = stamp_q - queue_stamp_q[queue_rd_q];
+  assign keep_lost = keep_q && queue_full;
+  assign pop_lost = wr_valid_o ? (queue_age >= StampW'(WindowSlots)) : keep_lost;
+  assign push_lost = wr_ready_i ? pop_lost : keep_lost;
+  assign active_lost = head_match ? 2'(push_lost) : 2'(flight_late) + 2'(push_lost);
+  assign lost_o = active_i ? active_lost : 2'd0;
 
 endmodule

@@ -146,6 +146,14 @@ overdue read and a lost push are two different words and can meet in one cycle. 
 counts are added on ``ctl.wb_lost`` for the fault policy, which keeps the agreed
 ``WB_LOST`` count.
 
+The count reaches ``ctl.wb_lost`` in the cycle of the loss, because the fault policy
+samples it at a frame edge together with the losses of that edge cycle. To keep this
+path short, both age compares use a copy of the share stamp that is registered one
+cycle ahead (``rd_stamp + active``), and the inputs (``res``, ``wr_ready``, ``active``)
+only select among losses formed from registers. The copy equals ``rd_stamp`` only if the
+share array resets its stamp with this unit and advances it by exactly one per active
+cycle, which ``a_stamp_step`` checks.
+
 Stale write-backs are the share array's concern. It drops a write-back when a
 processor write to the same word was pushed in any slot from the read's request slot
 to the write-back's own push slot (see :doc:`share`).
@@ -187,6 +195,8 @@ of reads and clean results per requester and its own pass pointer.
    * - ``a_lost_count``
      - the loss count of each requester equals its clean results that met a full queue
        plus its pushes 64 or more slots after their read
+   * - ``a_stamp_step``
+     - ``rd_stamp`` is 0 after reset and advances by one per active cycle on both ports
    * - ``a_flight_room``, ``a_wb_hold``, ``a_done_pulse``, ``a_start_clears`` (simulation)
      - room in the read lists, a write held while ``wr_ready`` is low, ``done`` one
        active cycle long, ``busy`` set and ``error`` clear after ``start``
@@ -295,6 +305,31 @@ step about three times the one before, so we did not go deeper. The proof
 found the restart of a running pass, where results of the old pass ended the new one
 early, and the design now ignores them.
 
-Not yet run: the unit in the top-level testbench, an unbounded proof, and timing. The
-scrub address uses a variable shift of the frame number by ``scrub_period``, which is
-small.
+Timing
+~~~~~~
+
+The unit is synthesized through ``dv/scrub/ldr_scrub_wrap.sv`` with ``WordsLog2 = 13``
+and the port budgets of ``syn/constraint.sdc``, so a path from an input to
+``wb_lost_o`` has 417 ps. The worst core-clock setup slack at the slow corner before
+placement is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - slack
+     - path
+   * - ages from ``rd_stamp`` directly
+     - -142.1 ps
+     - ``rd_stamp_i[3]`` to ``wb_lost_o[0]``
+   * - registered stamp copy, inputs last
+     - +25.4 ps
+     - ``res_valid_i`` to ``wb_lost_o[1]``
+
+The remaining input paths to ``wb_lost_o`` run through the transmit-slot compare of
+``match_o`` and have 25 to 33 ps of slack. The mapping is timed against the clock period
+alone, so it leaves them as chains of wide gates, and the layout's repair has to keep
+them. The layout of this version has not been run yet.
+
+Not yet run: the unit in the top-level testbench and an unbounded proof. The scrub
+address uses a variable shift of the frame number by ``scrub_period``, which is small.

@@ -204,6 +204,21 @@ module ldr_scrub_chk
     end
   end
 
+  // SHARE STAMP
+  // The design takes its ages from a registered copy of the stamp, which is exact only
+  // while the stamp is 0 after reset and steps by one per active cycle.
+  logic [1:0][StampW-1:0] stamp_expect_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stamp_expect_q <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        stamp_expect_q[p] <= rd_stamp[p] + StampW'(active);
+      end
+    end
+  end
+
   logic scrub_ok;
   logic rebuild_ok;
   logic status_ok;
@@ -232,6 +247,8 @@ module ldr_scrub_chk
   assert property (@(posedge clk_i) rst_ni || (rd_valid == '0 && wr_valid == '0));
   a_lost_count :
   assert property (@(posedge clk_i) !rst_ni || (&lost_ok));
+  a_stamp_step :
+  assert property (@(posedge clk_i) !rst_ni || (rd_stamp == stamp_expect_q));
 
 `ifndef FORMAL
   // SEQUENCE FORMS FOR SIMULATION
