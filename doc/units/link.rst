@@ -301,21 +301,22 @@ pipeline, for a sender and receiver with aligned frames.
 
 The recovered clock phase adds up to one cycle to the receive steps.
 
-.. list-table:: Release margin, D = 22
+.. list-table:: Release margin, D = 23
    :header-rows: 1
 
    * - receiver frame against sender
      - earliest delay with every slot released
      - latest delay with every slot released
-   * - 3.82 cycles ahead
-     - 21 (1 slot of margin)
+   * - 5.82 cycles ahead
+     - 23 (no slot of margin)
      - 64 or more
-   * - 3.82 cycles behind
-     - 13 (9 slots of margin)
-     - 59
+   * - 5.82 cycles behind
+     - 11 (12 slots of margin)
+     - 57
 
-With aligned frames a sender whose flits arrive up to 5 cycles late is still released in
-full, and at 6 cycles every slot is missing.
+The skew of 5.82 cycles is the frame clock's bound after a lost marker (5 cycles) plus the
+drift of one frame. With aligned frames a sender whose flits arrive up to 6 cycles late is
+still released in full, one cycle more than at D = 22.
 
 Clock-domain crossings
 ----------------------
@@ -418,8 +419,8 @@ register state (``+verilator+rand+reset+2``) with fixed seeds and assertions on.
    * - ``latency``
      - ``L`` over 598 arrivals, spread at most one cycle, marker fields
    * - ``margin_ahead``, ``margin_behind``
-     - skew of -3.82 and +3.82 cycles, three PHY phases, release delay swept down and up
-       from 22; D = 22 must release every slot
+     - skew of -5.82 and +5.82 cycles, three PHY phases, release delay swept down and up
+       from 23; D = 23 must release every slot
    * - ``marker_gap``
      - one data flit per frame, 8 down to 1 slots after the marker, turned into a
        marker or beacon with a good control CRC. Each must give one ``crc_error`` pulse

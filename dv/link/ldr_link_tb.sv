@@ -6,7 +6,7 @@ module ldr_link_tb;
 
   longint unsigned watchdog_cycles = 400_000;
   localparam int unsigned RecoverFrames = 4;
-  localparam real ReleaseSkew = 4.82;  // frame-edge spread plus the drift of one frame, cycles
+  localparam real ReleaseSkew = 5.82;  // frame-edge bound after a lost marker plus one frame of drift
 
   // CLOCKS AND RESETS
   realtime             period     [2];
