@@ -315,8 +315,7 @@ The recovered clock phase adds up to one cycle to the receive steps.
      - 57
 
 The skew of 5.82 cycles is the frame clock's bound after a lost marker (5 cycles) plus the
-drift of one frame. With aligned frames a sender whose flits arrive up to 6 cycles late is
-still released in full, one cycle more than at D = 22.
+drift of one frame.
 
 Clock-domain crossings
 ----------------------
