@@ -324,8 +324,8 @@ beat is ``n = A + 5``, modulo the frame's slot count.
      -
    * - A+6 .. A+27
      - PHY (12 cycles), receive alignment and CRC, elastic-buffer write, written count
-       through the synchronizer, frame skew of up to 4 cycles at the frame edge plus up to
-       0.82 cycles of drift
+       through the synchronizer, frame skew of up to 5 cycles at the frame edge plus up to
+       0.82 cycles of drift (section Frame skew bound)
      -
    * - A+28
      - release request for transmit slot ``n`` (``n + 23``, D = 23)
@@ -1191,6 +1191,12 @@ of each link and has the following results at 4,096 cycles a frame.
 At 512 cycles a frame the wide band is proved for 4 cycles at phases up to 31/64, and the
 narrow band for 3 cycles with a silent channel at every phase and with a two-faced one up
 to 47/64.
+
+The release point D = 23 covers the largest of these bounds, 5 cycles after a lost marker
+with the wide band, plus the drift of one frame, 5.82 cycles in all. The link's release
+margin runs check it, and at that skew every slot is released at D = 23 with no slot to
+spare on the side of an early receiver (:doc:`units/link`, Release margin). The read latency
+is therefore 32 cycles with either band.
 
 The spread is largest when two channels read a common neighbour with phases far apart. The
 frame-unit and top-level runs of the bound therefore give every link direction towards a
