@@ -49,7 +49,7 @@ lint: $(LINT)
 # ELABORATION
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	LDR_ELAB_DIR=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 test: $(TESTS)
 formal: $(FORMAL)

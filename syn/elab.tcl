@@ -5,4 +5,4 @@ yosys flatten
 yosys opt_clean
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 yosys check -assert -noinit
-yosys tee -o build/elab/stat.txt stat -top ldr_top
+yosys tee -o $::env(LDR_ELAB_DIR)/stat.txt stat -top ldr_top
