@@ -189,7 +189,7 @@ def main():
     print("Measured figures")
     if latency_n:
         print(f"  first-beat latency: {min(latency_min):.0f} to {max(latency_max):.0f} cluster cycles over "
-              f"{latency_n:.0f} reads, largest per-test variance {variance:.6f} (target 31, variance 0)")
+              f"{latency_n:.0f} reads, largest per-test variance {variance:.6f} (target 32, variance 0)")
     else:
         print("  first-beat latency: not measured")
     for name, folder, _, _, metrics, _ in results:

@@ -330,7 +330,7 @@ package ldr_tb_fault_pkg;
   function automatic void reg_map(output reg_desc_t map[$]);
     map = {};
     map.push_back('{"ID", RegId, 1, AccessRo, 32'h4c44_5243, 32'hffff_ffff});
-    map.push_back('{"VERSION", RegVersion, 1, AccessRo, 32'h0001_0001, 32'hffff_ffff});
+    map.push_back('{"VERSION", RegVersion, 1, AccessRo, 32'h0001_0002, 32'hffff_ffff});
     map.push_back('{"GROUPS", RegGroups, 1, AccessRo, 32'h0000_0001, 32'h0000_0003});
     map.push_back('{"LINK_COMP", RegLinkComp, 1, AccessRw, 32'h0022_2222, 32'h007f_7f7f});
     map.push_back('{"SCRUB", RegScrub, 1, AccessRw, 32'h0000_0001, 32'h0000_0031});

@@ -6,7 +6,7 @@ package ldr_tb_pkg;
   // TESTBENCH CONSTANTS
   localparam int unsigned TbIdW = 4;
   localparam realtime NominalPeriod = 1.0e6 / 480.0;  // ps
-  localparam int unsigned ReadLatencySlots = 31;
+  localparam int unsigned ReadLatencySlots = 32;
   localparam longint NoCycle = 64'h7fff_ffff_ffff_ffff;
   localparam int unsigned TbMaxGroups = 3;
 
