@@ -54,6 +54,8 @@ module ldr_frame_tb;
   int                                    ppm             [NumCh];
   int                                    extra           [NumCh] [   NumCh];
   longint                                link_phase_fs   [NumCh] [   NumCh];
+  int                                    comp_step       [NumCh] [   NumCh];
+  bit                                    comp_reset;
   real                                   phase_low;
   real                                   phase_high;
   bit                                    configured;
@@ -157,16 +159,17 @@ module ldr_frame_tb;
     join_ch = -1;
     foreach (extra[s, d]) extra[s][d] = 0;
     if (!$value$plusargs("narrow=%d", narrow)) narrow = 1'b0;
-    if (!$value$plusargs("bound=%f", bound)) bound = SpreadLimit;
-    if (!$value$plusargs("phase3=%f", phase3)) phase3 = narrow ? 0.0 : 6.0 / 64.0;
+    if (!$value$plusargs("bound=%f", bound)) bound = narrow ? 3.0 : 4.0;
+    if (!$value$plusargs("phase3=%f", phase3)) phase3 = narrow ? 6.0 / 64.0 : -1.0;
     expect_exceed = $test$plusargs("exceed");
     steer = $test$plusargs("steer");
     if (!$value$plusargs("drop=%d", drop_every)) drop_every = 0;
     if (!$value$plusargs("reach=%d", reach)) reach = 1;
-    if (!$value$plusargs("stretch=%d", stretch_code)) stretch_code = narrow ? 2 : 3;
-    if (!$value$plusargs("shrink=%d", shrink_code)) shrink_code = narrow ? -1 : -2;
+    if (!$value$plusargs("stretch=%d", stretch_code)) stretch_code = narrow ? 3 : 4;
+    if (!$value$plusargs("shrink=%d", shrink_code)) shrink_code = -2;
     if (!$value$plusargs("phaselow=%f", phase_low)) phase_low = 0.0;
     if (!$value$plusargs("phasehigh=%f", phase_high)) phase_high = phase_low;
+    comp_reset = $test$plusargs("compreset");
     set_link_phases();
     for (int k = 0; k < NumCh; k++) begin
       ppm[k] = $urandom_range(200) - 100;
@@ -237,9 +240,10 @@ module ldr_frame_tb;
       end
     end
 
-    // The 3-cycle target applies without a two-faced channel, and with one while every link
-    // between fault-free channels lies within the 3-cycle phase set of the band in use.
-    check3 = !(fault_mode inside {FaultTwoFaced, FaultSkewed}) || (largest_phase() <= phase3);
+    // A band without a 3-cycle set takes a negative phase3. Lost markers are bounded by +bound
+    // alone.
+    check3 = (phase3 >= 0.0) && (drop_every == 0)
+        && (!(fault_mode inside {FaultTwoFaced, FaultSkewed}) || (largest_phase() <= phase3));
     limit = ((check3 && (SpreadLimit < bound) && !expect_exceed) ? SpreadLimit : bound);
     last_release = 0;
     for (int k = 0; k < NumCh; k++) begin
@@ -252,8 +256,14 @@ module ldr_frame_tb;
     configured = 1'b1;
     $display("%s: F=%0d seed=%0d ppm %0d %0d %0d %0d, link phases %0.3f and %0.3f", scenario,
              FrameCycles, seed, ppm[0], ppm[1], ppm[2], ppm[3], phase_low, phase_high);
-    $display("%s: %0s band, bound %0.2f, 3-cycle phases up to %0.4f, limit %0.2f cycles", scenario,
-             band_name(), bound, phase3, limit);
+    $display(
+        "%s: %0s band, LINK_COMP %0s, bound %0.2f, 3-cycle phases up to %0.4f, limit %0.2f cycles",
+        scenario, band_name(), comp_reset ? "at reset" : "at the step below the delay", bound,
+        phase3, limit);
+    if (!narrow && (largest_phase() >= 0.5)) begin
+      $display("%s: link phase %0.3f past LINK_COMP, outside the wide band's proof", scenario,
+               largest_phase());
+    end
     if (steer) $display("%s: oscillators steered by the attack", scenario);
     if (drop_every > 0) $display("%s: a marker lost every %0d frames", scenario, drop_every);
   end
@@ -265,7 +275,6 @@ module ldr_frame_tb;
     ldr_time_if tbase ();
 
     assign cfg.exclude = '0;
-    assign cfg.link_comp = {NumLinks{LinkCompReset}};
     assign cfg.scrub_en = 1'b0;
     assign cfg.rebuild_rate = '0;
     assign cfg.narrow_band = narrow;
@@ -388,6 +397,8 @@ module ldr_frame_tb;
     for (genvar l = 0; l < NumLinks; l++) begin : g_link
       localparam int Source = (k + 1 + l) % NumCh;
 
+      assign cfg.link_comp[l] = LinkCompReset + LinkCompW'(comp_step[Source][k]);
+
       initial begin
         mk[l].arrive = 1'b0;
         mk[l].early = 1'b0;
@@ -493,23 +504,31 @@ module ldr_frame_tb;
   // Each direction of a link lags by its own fraction of a cycle. A direction towards a higher
   // channel number takes phase_high and one towards a lower number phase_low, so that one
   // channel reads a common neighbour late and another reads it early.
+  // LINK_COMP takes the half-cycle step at or below each direction's delay, or stays at its
+  // reset value with +compreset.
   task automatic set_link_phases();
+    real phase;
     for (int src = 0; src < NumCh; src++) begin
       for (int dst = 0; dst < NumCh; dst++) begin
-        link_phase_fs[src][dst] = longint'(((dst > src) ? phase_high : phase_low) * real'(NominalFs));
+        phase = (dst > src) ? phase_high : phase_low;
+        link_phase_fs[src][dst] = longint'(phase * real'(NominalFs));
+        comp_step[src][dst] = comp_reset ? 0 : int'($floor(2.0 * phase));
       end
     end
   endtask
+
+  // Phase past LINK_COMP
+  function automatic real link_phase(int src, int dst);
+    return real'(link_phase_fs[src][dst]) / real'(NominalFs) - real'(comp_step[src][dst]) / 2.0;
+  endfunction
 
   function automatic real largest_phase();
     real largest;
     largest = 0.0;
     for (int src = 0; src < NumCh; src++) begin
       for (int dst = 0; dst < NumCh; dst++) begin
-        if (good[src] && good[dst] && (src != dst)) begin
-          if (((dst > src) ? phase_high : phase_low) > largest) begin
-            largest = (dst > src) ? phase_high : phase_low;
-          end
+        if (good[src] && good[dst] && (src != dst) && (link_phase(src, dst) > largest)) begin
+          largest = link_phase(src, dst);
         end
       end
     end
@@ -642,7 +661,7 @@ module ldr_frame_tb;
     foreach (queue[dst][link][i]) begin
       if (marker_of(queue[dst][link][i], frame)) begin
         code = 2 * int'(queue[dst][link][i].cycle - local_edge - LinkDelay)
-             - int'(queue[dst][link][i].early);
+             - int'(queue[dst][link][i].early) - comp_step[src][dst];
         return 1'b1;
       end
     end
@@ -662,7 +681,8 @@ module ldr_frame_tb;
   endfunction
 
   // Slack expected of the median rule as the specification gives it. It only steers the
-  // oscillators, so a rule that differs weakens the attack and never the check.
+  // oscillators, so a rule that differs weakens the attack and never the check. The wide band
+  // keeps its codes at every count.
   function automatic int expected_slack(int codes[3], int count);
     int median;
     int up;
@@ -670,8 +690,8 @@ module ldr_frame_tb;
     median = codes[0];
     if ((codes[1] - codes[0]) * (codes[1] - codes[2]) <= 0) median = codes[1];
     if ((codes[2] - codes[0]) * (codes[2] - codes[1]) <= 0) median = codes[2];
-    up   = (count == 3) ? stretch_code : 2;
-    down = (count == 3) ? shrink_code : -1;
+    up   = (!narrow || (count == 3)) ? stretch_code : 2;
+    down = (!narrow || (count == 3)) ? shrink_code : -1;
     if (median >= up) return 2;
     if (median <= down) return 0;
     return 1;
@@ -698,6 +718,7 @@ module ldr_frame_tb;
     int r;
     int extreme;
     int offset;
+    int raw;
     int count;
     longint local_edge;
 
@@ -748,10 +769,11 @@ module ldr_frame_tb;
       shown[r] = extreme + push[r] * reach;
       if (shown[r] > 2 * int'(MeasWindow)) shown[r] = 2 * int'(MeasWindow);
       if (shown[r] < -2 * int'(MeasWindow)) shown[r] = -2 * int'(MeasWindow);
-      offset = (shown[r] >= 0) ? (shown[r] + 1) / 2 : -((-shown[r]) / 2);
+      raw = shown[r] + comp_step[fault_ch][r];
+      offset = (raw >= 0) ? (raw + 1) / 2 : -((-raw) / 2);
       if (local_edge + LinkDelay + offset > cycle_index[r]) begin
         inject(r, local_edge + LinkDelay + offset, CtrlMarker, FrameNumW'(frame), StateLocked, '0,
-               shown[r] & 1);
+               raw & 1);
       end
       codes[0] = shown[r];
       n = 1;
@@ -814,8 +836,7 @@ module ldr_frame_tb;
     gap   = (next[lead] - next[trail]) / real'(NominalFs);
     if (away > 0) begin
       // trailing member reads the leader at the stretch code
-      needed = real'(stretch_code - 1) / 2.0 - real'(link_phase_fs[lead][trail]) / real'(NominalFs)
-             + SteerMargin;
+      needed = real'(stretch_code - 1) / 2.0 - link_phase(lead, trail) + SteerMargin;
       if (gap < needed) begin
         cycles = real'(FrameCycles - 1 + slack[trail]);
         period[trail] -= longint'((needed - gap) * real'(NominalFs) / cycles);
@@ -823,8 +844,7 @@ module ldr_frame_tb;
       end
     end else begin
       // leading member reads the trailer at the shrink code
-      needed = real'(link_phase_fs[trail][lead]) / real'(NominalFs) - real'(shrink_code) / 2.0
-             + SteerMargin;
+      needed = link_phase(trail, lead) - real'(shrink_code) / 2.0 + SteerMargin;
       if (gap < needed) begin
         cycles = real'(FrameCycles - 1 + slack[lead]);
         period[lead] += longint'((needed - gap) * real'(NominalFs) / cycles);

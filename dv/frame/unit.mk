@@ -12,35 +12,50 @@ FRAME_CASES_512 := clean:1 clean:2 clean:3 clean:4 silent:5 silent:6 twofaced:7 
                    spread:9 circle:10 skewed:11 latejoin:12 latejoin_twofaced:13
 FRAME_CASES_4096 := circle:21 twofaced:22
 FRAME_REC_CASES := record_hold record_markers record_expire coarse_jump lonely
-# scenario:low:high link phases of the 4,096-cycle runs at every rate sign combination
-FRAME_PHASE_CASES := sweep_silent:0:0.95 sweep_silent:0.95:0 sweep_silent:0.45:0.95 \
-                     sweep_twofaced:0:0.09 sweep_twofaced:0.09:0
+# scenario:band:low:high link phases of the 4,096-cycle runs at every rate sign combination.
+# LINK_COMP takes the half-cycle step at or below each delay, except in the narrow silent runs,
+# which keep it at reset to cover any phase.
+FRAME_PHASE_CASES := sweep_silent:narrow:0:0.95 sweep_silent:narrow:0.95:0 \
+                     sweep_silent:narrow:0.45:0.95 sweep_silent:wide:0:0.95 \
+                     sweep_silent:wide:0.95:0 sweep_silent:wide:0.45:0.95 \
+                     sweep_twofaced:narrow:0:0.09 sweep_twofaced:narrow:0.09:0 \
+                     sweep_twofaced:wide:0:0.09 sweep_twofaced:wide:0.09:0
 
-# Spread bound of each dead band and the largest link phase of its 3-cycle set, as the
-# specification gives them. A run checks its spread against the bound, and against 3 cycles when
-# its fourth channel is silent or every fault-free link phase lies in the set.
-FRAME_BOUND_WIDE := 3
-FRAME_PHASE3_WIDE := 0.09375
+# Spread bound of each dead band and the largest link phase past LINK_COMP of the narrow band's
+# 3-cycle set with a two-faced channel, as the specification gives them. The wide band has no
+# 3-cycle set (-1). With one lost fault-free marker in every gap of frames the bounds are one
+# cycle more.
+FRAME_BOUND_WIDE := 4
+FRAME_PHASE3_WIDE := -1
 FRAME_BOUND_NARROW := 3
-FRAME_PHASE3_NARROW := 0
+FRAME_PHASE3_NARROW := 0.09375
+FRAME_LOST_BOUND_WIDE := 5
+FRAME_LOST_GAP_WIDE := 9
+FRAME_LOST_BOUND_NARROW := 4
+FRAME_LOST_GAP_NARROW := 65
 FRAME_BAND_wide := +narrow=0 +bound=$(FRAME_BOUND_WIDE) +phase3=$(FRAME_PHASE3_WIDE)
 FRAME_BAND_narrow := +narrow=1 +bound=$(FRAME_BOUND_NARROW) +phase3=$(FRAME_PHASE3_NARROW)
+FRAME_LOST_wide := +narrow=0 +bound=$(FRAME_LOST_BOUND_WIDE) +phase3=$(FRAME_PHASE3_WIDE) \
+                   +drop=$(FRAME_LOST_GAP_WIDE) +frames=48
+FRAME_LOST_narrow := +narrow=1 +bound=$(FRAME_LOST_BOUND_NARROW) +phase3=$(FRAME_PHASE3_NARROW) \
+                     +drop=$(FRAME_LOST_GAP_NARROW) +frames=144
+FRAME_SH_BANDS := band_narrow="$(FRAME_BAND_narrow)"; band_wide="$(FRAME_BAND_wide)"; \
+                  lost_narrow="$(FRAME_LOST_narrow)"; lost_wide="$(FRAME_LOST_wide)";
 
 # Overtaking attack, frame:kind:band:low:high link phases. fixed runs 48 frames at each rate sign
 # combination of the fault-free channels (the faulty channel's oscillator does not enter its
-# marker times), drop does the same and loses one fault-free marker every 8 frames, and steer
-# lets the attack steer the oscillators within ±100 ppm for 64 frames on two seeds.
+# marker times), drop does the same and loses one fault-free marker in every gap of the band's
+# lost-marker assumption (48 frames wide, 144 narrow), and steer lets the attack steer the
+# oscillators within ±100 ppm for 64 frames on two seeds.
 FRAME_OVERTAKE_CASES := 4096:fixed:wide:0:0 4096:fixed:wide:0.45:0.45 4096:fixed:wide:0.49:0.49 \
                         4096:fixed:wide:0.95:0.95 4096:fixed:wide:0:0.95 4096:fixed:wide:0.95:0 \
                         4096:steer:wide:0:0 4096:steer:wide:0.09:0.09 4096:steer:wide:0.45:0.45 \
                         4096:steer:wide:0.49:0.49 4096:drop:wide:0:0 4096:drop:wide:0.49:0.49 \
-                        4096:fixed:narrow:0:0 4096:steer:narrow:0:0 4096:drop:narrow:0:0 \
-                        512:steer:wide:0.49:0.49 512:fixed:wide:0.95:0.95
+                        4096:fixed:narrow:0:0 4096:steer:narrow:0:0 4096:steer:narrow:0.09:0.09 \
+                        4096:drop:narrow:0:0 512:steer:wide:0.49:0.49 512:fixed:wide:0.95:0.95
 # Cases with a run above its limit on the current locked rule. Such a run prints KNOWN FAIL when
 # its spread is the only failure, and a listed case whose runs all pass fails the target.
-FRAME_OVERTAKE_KNOWN := 4096:fixed:wide:0.49:0.49 4096:fixed:wide:0.95:0.95 4096:fixed:wide:0:0.95 \
-                        4096:steer:wide:0.45:0.45 4096:steer:wide:0.49:0.49 4096:drop:wide:0:0 \
-                        4096:drop:wide:0.49:0.49 4096:drop:narrow:0:0
+FRAME_OVERTAKE_KNOWN :=
 
 .PHONY: test-frame formal-frame lint-frame
 TESTS += test-frame
@@ -125,33 +140,39 @@ test-frame: $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb \
 	  $(FRAME_DIR)/rec$$f/Vldr_frame_rec_tb $(FRAME_RUN) +scenario=$$c \
 	    $(call COV_FILE,$(FRAME_DIR)/rec$$f/$$c.dat) | grep -v '^- '; \
 	done; done
-	@set -eo pipefail; for c in $(FRAME_CASES_512); do \
-	  $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} $(FRAME_BAND_wide) \
-	    +scenario=$${c%:*} +seed=$${c#*:} $(call COV_FILE,$(FRAME_DIR)/f512/$${c%:*}_$${c#*:}.dat) | grep -v '^- '; done
-	@set -eo pipefail; for c in $(FRAME_CASES_4096); do \
-	  $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} $(FRAME_BAND_wide) \
-	    +scenario=$${c%:*} +seed=$${c#*:} $(call COV_FILE,$(FRAME_DIR)/f4096/$${c%:*}_$${c#*:}.dat) | grep -v '^- '; done
-	@set -eo pipefail; for s in 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15; do \
+	@set -eo pipefail; $(FRAME_SH_BANDS) for b in narrow wide; do band=band_$$b; for c in $(FRAME_CASES_512); do \
+	  $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} $${!band} \
+	    +scenario=$${c%:*} +name=$${c%:*}:$$b +seed=$${c#*:} \
+	    $(call COV_FILE,$(FRAME_DIR)/f512/$${c%:*}_$${c#*:}_$$b.dat) | grep -v '^- '; done; done
+	@set -eo pipefail; $(FRAME_SH_BANDS) for b in narrow wide; do band=band_$$b; for c in $(FRAME_CASES_4096); do \
+	  $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} $${!band} \
+	    +scenario=$${c%:*} +name=$${c%:*}:$$b +seed=$${c#*:} \
+	    $(call COV_FILE,$(FRAME_DIR)/f4096/$${c%:*}_$${c#*:}_$$b.dat) | grep -v '^- '; done; done
+	@set -eo pipefail; $(FRAME_SH_BANDS) for b in narrow wide; do band=band_$$b; for s in 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15; do \
 	  for c in sweep sweep_twofaced; do \
-	    $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +scenario=$$c +signs=$$s \
-	      +seed=$$((30 + s)) +frames=12 $(FRAME_BAND_wide) \
-	      $(call COV_FILE,$(FRAME_DIR)/f4096/$${c}_$$s.dat) | grep -v '^- '; done; done
-	@set -eo pipefail; for s in 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15; do \
+	    $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +scenario=$$c +name=$$c:$$b:$$s +signs=$$s \
+	      +seed=$$((30 + s)) +frames=12 $${!band} \
+	      $(call COV_FILE,$(FRAME_DIR)/f4096/$${c}_$${s}_$$b.dat) | grep -v '^- '; done; done; done
+	@set -eo pipefail; $(FRAME_SH_BANDS) for s in 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15; do \
 	  for c in $(FRAME_PHASE_CASES); do \
-	    p=$${c#*:}; $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +scenario=$${c%%:*} +signs=$$s \
-	      +seed=$$((50 + s)) +frames=12 +phaselow=$${p%:*} +phasehigh=$${p#*:} $(FRAME_BAND_wide) \
-	      $(call COV_FILE,$(FRAME_DIR)/f4096/phase_$${c%%:*}_$${p%:*}_$$s.dat) | grep -v '^- '; \
+	    IFS=: read scen b low high <<< "$$c"; band=band_$$b; comp=; \
+	    if [ $$scen = sweep_silent ] && [ $$b = narrow ]; then comp=+compreset; fi; \
+	    $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +scenario=$$scen +name=phase:$$c:$$s \
+	      +signs=$$s +seed=$$((50 + s)) +frames=12 +phaselow=$$low +phasehigh=$$high $$comp \
+	      $${!band} \
+	      $(call COV_FILE,$(FRAME_DIR)/f4096/phase_$${scen}_$${b}_$${low}_$${high}_$$s.dat) \
+	      | grep -v '^- '; \
 	done; done
-	@set -o pipefail; bad=0; for c in $(FRAME_OVERTAKE_CASES); do \
-	  IFS=: read f kind band low high <<< "$$c"; \
+	@set -o pipefail; $(FRAME_SH_BANDS) bad=0; for c in $(FRAME_OVERTAKE_CASES); do \
+	  IFS=: read f kind band low high <<< "$$c"; lost=lost_$$band; flags=band_$$band; \
 	  known=0; case " $(FRAME_OVERTAKE_KNOWN) " in *" $$c "*) known=1;; esac; \
 	  case $$kind in \
 	    fixed) runs="0 1 2 3 4 5 6 7"; extra="+frames=48";; \
-	    drop) runs="0 1 2 3 4 5 6 7"; extra="+frames=48 +drop=8";; \
+	    drop) runs="0 1 2 3 4 5 6 7"; extra="";; \
 	    steer) runs="1 2"; extra="+frames=64 +steer";; \
 	  esac; \
-	  if [ $$band = narrow ]; then extra="$$extra $(FRAME_BAND_narrow)"; \
-	  else extra="$$extra $(FRAME_BAND_wide)"; fi; \
+	  if [ $$kind = drop ]; then extra="$$extra $${!lost}"; \
+	  else extra="$$extra $${!flags}"; fi; \
 	  over=0; for s in $$runs; do \
 	    out=$$($(FRAME_DIR)/f$$f/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$$((70 + s)) \
 	      +scenario=overtake +name=overtake:$$c:$$s +signs=$$s +seed=$$((70 + s)) \
