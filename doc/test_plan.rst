@@ -453,15 +453,18 @@ lets the pair overtake each other in turn.
    * - ``+bound``
      - spread bound of the band in use, in cycles
    * - ``+phase3``
-     - largest link phase of the band's 3-cycle set
+     - largest link phase past ``LINK_COMP`` of the band's 3-cycle set, negative for none
+   * - ``+compreset``
+     - ``LINK_COMP`` stays at its reset value on every link instead of the half-cycle step
+       at or below the link delay
    * - ``+steer``
      - the attack also sets every fault-free oscillator within ±100 ppm at each frame. The
        pair runs with the push and the third against it, and the member that will trail the
        pair is sped up just enough to read its partner a code step away.
    * - ``+stretch``, ``+shrink``
-     - median codes at which the steering expects a stretch or a shrink with three links
-       counted, 3 and -2 by default (2 and -1 with ``+narrow=1``). They steer the oscillators
-       only and never change a check.
+     - median codes at which the steering expects a stretch or a shrink, 4 and -2 by
+       default in the wide band and 3 and -2 in the narrow band with three links counted
+       (2 and -1 below). They steer the oscillators only and never change a check.
    * - ``+reach``
      - codes by which the faulty code lies beyond the receiver's readings, 1 by default
    * - ``+drop=N``
@@ -471,14 +474,17 @@ lets the pair overtake each other in turn.
      - the run passes only if its spread exceeds ``+bound``
 
 Each run prints the largest spread of the fault-free frame edges. It fails above ``+bound``,
-and above 3 cycles when the fourth channel is silent or every link phase between fault-free
-channels is at most ``+phase3``. An overtaking run goes on past its limit to show how far the
-edges part, and stops at a spread of 8 cycles, the measurement window, beyond which the
-channels no longer read each other. The make variables ``FRAME_BOUND_WIDE``,
-``FRAME_PHASE3_WIDE``, ``FRAME_BOUND_NARROW`` and ``FRAME_PHASE3_NARROW`` hold the bounds and
-phase sets. They are set to the specification's 3 cycles up to 6/64 cycle for the wide band
-and to 3 cycles at phase 0 for the narrow band, and the older runs of the testbench use the
-wide band with the same settings.
+and above 3 cycles when the band has a 3-cycle set, no marker is lost, and the fourth channel
+is silent or every link phase between fault-free channels is at most ``+phase3``. An
+overtaking run goes on past its limit to show how far the edges part, and stops at a spread
+of 8 cycles, the measurement window, beyond which the channels no longer read each other.
+
+The make variables of ``dv/frame/unit.mk`` hold the specification's figures. The wide band
+is checked against 4 cycles and has no 3-cycle set, and the narrow band against 3 cycles
+with a two-faced channel at phases up to 6/64 cycle. The lost-marker runs lose one marker
+every 9 frames against 5 cycles in the wide band, and every 65 frames against 4 cycles in
+the narrow band, over 144 frames so that two markers are lost. ``LINK_COMP`` is set to the
+half-cycle step at or below each delay, so a phase of 0.95 reads as 0.45.
 
 With fixed rates the gap between the two pair members changes only by their rate
 difference, so the overtaking holds only where that gap happens to suit the phases of the
@@ -486,7 +492,7 @@ two link directions. The steered runs set the gap in every frame, as the drift o
 model does. The faulty channel's own oscillator does not enter its marker times, so the
 fixed runs take the eight sign combinations of ±100 ppm on the three fault-free channels.
 The phases are given as (towards higher, towards lower) channel number. The results below
-are from the current locked rule, where ``narrow_band`` has no effect.
+are from the locked rule with the agreed band.
 
 .. list-table::
    :header-rows: 1
@@ -495,79 +501,59 @@ are from the current locked rule, where ``narrow_band`` has no effect.
      - runs
      - limit
      - largest spread
-   * - 4,096, fixed, wide, (0, 0)
+   * - 4,096, fixed, wide, (0, 0), (0.45, 0.45) and (0.49, 0.49)
      - 8 sign combinations, 48 frames
-     - 3
-     - 2.52
-   * - 4,096, fixed, wide, (0.45, 0.45)
+     - 4
+     - 2.98, 2.83 and 2.92
+   * - 4,096, fixed, wide, (0.95, 0.95), (0, 0.95) and (0.95, 0)
      - 8, 48 frames
-     - 3
-     - 2.72
-   * - 4,096, fixed, wide, (0.49, 0.49)
-     - 8, 48 frames
-     - 3
-     - 8.95 (past 8 cycles after 30 frames) in one combination, 2.72 at most in the others
-   * - 4,096, fixed, wide, (0.95, 0.95)
-     - 8, 48 frames
-     - 3
-     - 8.47, 8.45 and 8.48 in three combinations, 2.82 at most in the others
-   * - 4,096, fixed, wide, (0, 0.95)
-     - 8, 48 frames
-     - 3
-     - 3.18 in one combination, 2.82 at most in the others
-   * - 4,096, fixed, wide, (0.95, 0)
-     - 8, 48 frames
-     - 3
-     - 2.90
-   * - 4,096, steered, wide, (0, 0) and (0.09, 0.09)
+     - 4
+     - 2.83, 3.18 and 3.36
+   * - 4,096, steered, wide, (0, 0), (0.09, 0.09), (0.45, 0.45) and (0.49, 0.49)
      - 2 seeds each, 64 frames
-     - 3
-     - 2.75 and 2.73
-   * - 4,096, steered, wide, (0.45, 0.45)
-     - 2, 64 frames
-     - 3
-     - 8.70 and 8.84 (past 8 cycles after 32 and 34 frames)
-   * - 4,096, steered, wide, (0.49, 0.49)
-     - 2, 64 frames
-     - 3
-     - 8.80 and 8.74 (after 25 and 28 frames)
-   * - 4,096, lost markers, wide, (0, 0)
-     - 8, 48 frames, 6 markers lost in each
-     - 3
-     - 3.01 and 3.15 in two combinations, 2.98 at most in the others
-   * - 4,096, lost markers, wide, (0.49, 0.49)
-     - 8, 48 frames
-     - 3
-     - 8.92, 3.52, 3.26 and 3.27 in four combinations, 2.36 at most in the others
-   * - 4,096, fixed, steered and lost markers, narrow, (0, 0)
+     - 4
+     - 2.87, 3.13, 2.89 and 2.84
+   * - 4,096, lost markers, wide, (0, 0) and (0.49, 0.49)
+     - 8, 48 frames, 5 markers lost in each
+     - 5
+     - 3.70 and 3.64
+   * - 4,096, fixed and steered, narrow, (0, 0)
      - as above
      - 3
-     - 2.52, 2.52, and 3.01 and 3.15 with lost markers
-   * - 512, steered, wide, (0.49, 0.49)
+     - 2.52 and 2.75
+   * - 4,096, steered, narrow, (0.09, 0.09)
      - 2, 64 frames
      - 3
-     - 1.15
+     - 2.73
+   * - 4,096, lost markers, narrow, (0, 0)
+     - 8, 144 frames, 2 markers lost in each
+     - 4
+     - 3.22
+   * - 512, steered, wide, (0.49, 0.49)
+     - 2, 64 frames
+     - 4
+     - 2.10
    * - 512, fixed, wide, (0.95, 0.95)
      - 8, 48 frames
-     - 3
-     - 2.07
+     - 4
+     - 2.42
 
-The cases with a spread above 3 cycles are known failures of the current rule. They are
-listed in ``FRAME_OVERTAKE_KNOWN`` of ``dv/frame/unit.mk``, a failing run of such a case
-prints ``KNOWN FAIL`` when its spread is its only failure, and a listed case whose runs all
-pass fails ``test-frame`` with ``UNEXPECTED PASS``. Note that a fault-free marker lost in
-every eighth frame takes the spread past 3 cycles at phase 0 with a two-faced channel, where
-the phase alone does not.
+Every case passes, so ``FRAME_OVERTAKE_KNOWN`` of ``dv/frame/unit.mk`` is empty. A failing
+run of a listed case prints ``KNOWN FAIL`` when its spread is its only failure, and a listed
+case whose runs all pass fails ``test-frame`` with ``UNEXPECTED PASS``. The wide cases at
+phase 0 and 0.09 checked 3 cycles under the former rule. Their 3-cycle measurement is now
+taken by the narrow cases at the same phases, and the wide cases at 0.45 and above are
+checked against 4 cycles only, since no 3-cycle bound holds there.
 
-The attack finds the fault of the current rule. The steered run at phase 0.49 on every link
-(``make frame-overtake-old``, the same run as the first seed of that case, against a bound of
-4 cycles) reached 4.15 cycles at frame 10, nine frames after synchronization, and 8.80 cycles
-after 25 frames. That target passes only while the spread exceeds 4 cycles, so it is not part
-of CI.
+The attack found the fault of the former rule, which ignored ``narrow_band``. The steered run
+at phase 0.49 on every link (``make frame-overtake-old``, the same run as the first seed of
+that case, against a bound of 4 cycles) reached 4.15 cycles at frame 10, nine frames after
+synchronization, and 8.80 cycles after 25 frames. That target passes only while the spread
+exceeds 4 cycles, so it is not part of CI. On the agreed rule it fails as expected, at 2.84
+cycles over 64 frames.
 
-The overtaking runs take about 1.2 s each at 4,096 cycles a frame and 48 frames. On one core
-of a loaded machine they add about two minutes to ``test-frame``, whose other runs take 49 s
-and whose builds about a minute.
+The overtaking runs take about 1.2 s each at 4,096 cycles a frame and 48 frames.
+``test-frame`` with both bands took 3 min 14 s on a loaded machine, builds included.
 
 Processing groups
 -----------------

@@ -297,8 +297,10 @@ channels read a common neighbour with different phases. Per-direction extra dela
 channel whose markers arrive early at one neighbour and late at another. The faulty
 channel is either silent (links not aligned), two-faced (random codes in and around the
 window, or the spreading attack that shows the earliest fault-free channel -8 and the
-latest +8), or the circle case. Every run checks
-spread and frame sequence against the targets. A model of the fault unit raises each
+latest +8), or the circle case. ``link_comp`` of each link is the half-cycle step at or
+below its delay, so a phase of 0.95 runs with 35 half cycles and reads as ``p`` = 0.45.
+The narrow runs with a silent channel keep the reset value instead, to cover any phase.
+Every run checks spread and frame sequence against the bound of its band. A model of the fault unit raises each
 fault-free channel's ``cluster_run_i`` at the same frame edge after synchronization, keeps
 it low for a late joiner and drops it for channel 0 for two frames. The testbench checks in
 every cycle that ``started`` follows it in the same cycle and that markers carry the
@@ -312,28 +314,29 @@ checker ``ldr_frame_chk`` checks the time base and recomputes the median rule ev
      - frame
      - result
    * - random phases, ppm and reset releases: fault-free (4 seeds), one silent (2),
-       one two-faced (2), spreading attack, circle case, skewed channel
+       one two-faced (2), spreading attack, circle case, skewed channel, each in both bands
      - 512
-     - synchronized at most 5.2 frames after the last release, spread at most 1.7 cycles
-   * - late join, fault-free and with one two-faced channel
+     - synchronized at most 5.2 frames after the last release, spread at most 1.66 cycles
+       narrow and 1.99 wide
+   * - late join, fault-free and with one two-faced channel, both bands
      - 512
      - synchronized at most 7.4 frames after the last release, rejoined 1.5 frames after
        its reset release
-   * - circle case and two-faced, random
+   * - circle case and two-faced, random, both bands
      - 4,096
-     - synchronized within 2.0 frames, spread at most 2.13 cycles
+     - synchronized within 2.0 frames, spread at most 2.13 cycles narrow and 2.96 wide
    * - ±100 ppm, all 16 sign combinations, fault-free and with the spreading attack, link
-       phase 0
+       phase 0, both bands
      - 4,096
-     - spread at most 2.36 and 2.51 cycles
+     - spread at most 2.36 and 2.51 cycles narrow, 2.77 and 2.80 wide
    * - ±100 ppm, all 16 sign combinations, one silent channel, link phase pairs (0, 0.95),
        (0.95, 0) and (0.45, 0.95) cycle
      - 4,096
-     - spread at most 2.31 cycles, within the 3-cycle target
+     - narrow with ``link_comp`` at reset 2.31 cycles, wide 2.86 cycles
    * - ±100 ppm, all 16 sign combinations, spreading attack, link phase pairs (0, 0.09) and
        (0.09, 0) cycle
      - 4,096
-     - spread at most 2.44 cycles, within the 3-cycle target
+     - spread at most 2.44 cycles in both bands
    * - skew model of the proof, 200,000 frames of random drift, synchronizer and faulty
        codes. Wide band at phases up to 31/64: two-faced, silent, and two-faced with a lost
        marker in at most one of 9 frames. Narrow band: two-faced at phases up to 6/64,
@@ -361,8 +364,10 @@ checker ``ldr_frame_chk`` checks the time base and recomputes the median rule ev
 The worst phase pairs give the directions towards higher channel numbers one phase and the
 others a second one, so that two channels read a common neighbour with phases far apart.
 A pair is written (towards higher, towards lower). Each run prints its largest spread and
-fails above 3 cycles. The spreading attack does not play the overtaking moves with which the
-model breaks the bound beyond 6/64 cycle. Two-faced runs at (0, 0.95) stayed at 1.74 cycles
+fails above the bound of its band, 3 cycles narrow and 4 wide. The 3-cycle target is
+therefore measured in the narrow runs, and every wide run is checked against 4 cycles
+only. The spreading attack does not play the overtaking moves with which the
+model breaks the narrow band's bound beyond 6/64 cycle. Two-faced runs at (0, 0.95) stayed at 1.74 cycles
 when we tried them by hand, so they would show nothing, and they are not in the target.
 
 In the four-channel runs a late joiner can also join on two markers that arrive in the
