@@ -195,4 +195,4 @@ test-frame: $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb \
 frame-overtake-old: $(FRAME_DIR)/f4096/Vldr_frame_tb
 	@set -eo pipefail; $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+71 \
 	  +scenario=overtake +name=overtake-old +signs=1 +steer +seed=71 +frames=64 +phaselow=0.49 \
-	  +phasehigh=0.49 +narrow=0 +bound=4 +exceed | grep -v '^- '
+	  +phasehigh=0.49 +narrow=0 +stretch=3 +shrink=-2 +bound=4 +exceed | grep -v '^- '
