@@ -5,9 +5,9 @@ cross-channel data link for a quadruplex flight-control SoC. Each channel stores
 32-bit share of every 64-bit word, encoded with a shortened Reed-Solomon (4,2) code
 over GF(2^8). A read exchanges shares over three point-to-point links and decodes them
 at a constant latency, so one arbitrarily faulty channel is masked on the fly. A frame
-clock keeps the four chips' frames within three cycles of each other, with a two-faced
-channel only within the link phase limits given under known issues. Up to three
-processing groups share the memory.
+clock keeps the four chips' frames within four cycles of each other at every link phase,
+and within three cycles on links near a compensation step when the narrow dead band is
+selected. Up to three processing groups share the memory.
 
 ```
   AXI4 target x Groups   APB4        s_axis / m_axis, irq        cluster_ce_o
@@ -55,7 +55,7 @@ The design is specified in `doc/specification.rst`, and the ports in
   write push a cycle round robin, and orders the writes and RMWs of different groups to
   one word by three hazard rules, so every fault-free channel queues them in one order.
   With `Groups` = 1 the block is release 1.0 in ports and timing.
-- Reads at a constant first-beat latency of 31 cycles for every fault case and group, with
+- Reads at a constant first-beat latency of 32 cycles for every fault case and group, with
   8 reads outstanding, INCR bursts up to 16 beats, a 48-beat R buffer with credits
   reserved at acceptance, and SLVERR error bursts that cannot hang the AR channel.
   ARREADY comes from registers only: a burst is accepted when 16 credits are free,
@@ -71,18 +71,20 @@ The design is specified in `doc/specification.rst`, and the ports in
   slot-addressed elastic buffer released by a Gray-coded written count, and receive
   resets that touch only the receive side.
 - Slot schedule with marker, command-phase, scrub and rebuild slots, lookahead for AR
-  gating, release at D = 22 with erasure masks.
+  gating, release at D = 23 with erasure masks.
 - Frame clock with the median-of-three phase detector on half-cycle marker arrival
   codes (a falling-edge synchronizer beside the rising-edge one), `LINK_COMP` in half
-  cycles, a dead band that widens when all three links are measured, threshold
-  start with announcements, coarse rounds on beacons and late join.
+  cycles, an agreed dead-band setting (`FRAME_BAND`: a wide band, the reset value, that
+  never steps a channel past the one it read and is bounded at every link phase, or the
+  narrow band for links near a compensation step), threshold start with announcements,
+  coarse rounds on beacons and late join.
 - Two-round source-congruent exchange of a 320-bit record per channel and frame,
   delivered at one slot in every channel: two input-stream words with keep and last,
   the interrupt requests, the command word with the command watchdog count, the health
   word, a rotating report slice and the channel's committed policy settings. Agreed streams leave through a 16-word FIFO with the
   source in TID, and agreed interrupts have an enable per source and request.
-- Policy settings (watchdogs, accusation threshold and window, scrub and rebuild
-  settings) as agreed data: every channel uses the bitwise majority of the settings of
+- Policy settings (watchdogs, accusation threshold and window, scrub and rebuild,
+  the frame clock's dead band) as agreed data: every channel uses the bitwise majority of the settings of
   the channels that have run since the last restart or start, a late joiner's own left
   out, from the second frame edge after a write. `LINK_COMP` is the channel's own and
   survives a restart.
@@ -99,7 +101,7 @@ The design is specified in `doc/specification.rst`, and the ports in
   only correctable words under the drop rule.
 - APB4 register file whose configuration commits at frame edges and whose status is
   agreed data only, with a C header (`sw/ldr_regs.h`) generated from the hand-written
-  map `sw/ldr_regs.tsv` by `sw/gen_regs.py`. The version register reads 1.1, and
+  map `sw/ldr_regs.tsv` by `sw/gen_regs.py`. The version register reads 1.2, and
   `GROUPS` gives the number of processing groups.
 
 ## Building and testing
