@@ -36,24 +36,28 @@ module ldr_arb
   group_mask_t                 open_next;
   group_mask_t                 last_next;
   group_mask_t                 rmw_next;
-  word_addr_t                  rmw_addr                                         [Groups];
-  word_addr_t                  rmw_addr_next                                    [Groups];
-  word_addr_t  [WordSlots-1:0] word_addr                                        [Groups];
-  logic        [WordSlots-1:0] word_flight                                      [Groups];
+  word_addr_t                  rmw_addr                                              [Groups];
+  word_addr_t                  rmw_addr_next                                         [Groups];
+  word_addr_t  [WordSlots-1:0] word_addr                                             [Groups];
+  logic        [WordSlots-1:0] word_flight                                           [Groups];
   group_mask_t                 rd_valid;
-  word_addr_t                  rd_addr                                          [Groups];
+  word_addr_t                  rd_addr                                               [Groups];
   group_mask_t                 wr_valid;
-  word_addr_t                  wr_addr                                          [Groups];
-  logic        [   ShareW-1:0] wr_share                                         [Groups];
+  word_addr_t                  wr_addr                                               [Groups];
+  logic        [   ShareW-1:0] wr_share                                              [Groups];
 
   // HAZARDS
-  rmw_view_t                   rmw_view                                         [Groups];
+  rmw_view_t                   rmw_view                                              [Groups];
+  group_mask_t                 rmw_start;
+  word_addr_t                  rmw_head_next                                         [Groups];
   group_mask_t                 rmw_blocked;
+  group_mask_t                 ask_stay_blocked;  // the head stays in the next cycle
+  group_mask_t                 ask_pop_blocked;  // the head moves on
   group_mask_t                 ask_blocked;
   group_mask_t                 rmw_flight_d;
   group_mask_t                 rmw_flight_q;
-  logic        [WordSlots-1:0] push_blocked_d                                   [Groups];
-  logic        [WordSlots-1:0] push_blocked_q                                   [Groups];
+  logic        [WordSlots-1:0] push_blocked_d                                        [Groups];
+  logic        [WordSlots-1:0] push_blocked_q                                        [Groups];
 
   // SLOT OWNER
   group_t                      owner_q;
@@ -130,7 +134,8 @@ module ldr_arb
   // A starting RMW read is taken from the read port, which keeps the compares off the
   // fan-out of rmw_addr and so off the path to rmw_hold.
   for (genvar g = 0; g < Groups; g++) begin : g_view
-    assign rmw_view[g].start = rd_valid[g] && !open[g];
+    assign rmw_start[g] = rd_valid[g] && !open[g];
+    assign rmw_view[g].start = rmw_start[g];
     assign rmw_view[g].start_addr = rd_addr[g];
     assign rmw_view[g].words = word_addr[g];
     for (genvar j = 0; j < WordSlots; j++) begin : g_entry
@@ -139,26 +144,41 @@ module ldr_arb
     end
   end
 
+  // The group shows the head of the next cycle for both outcomes of its oldest read, and the
+  // read seen on its port picks one. The ask is compared against both, so that rmw_hold
+  // reaches the turn through a select only, and not through the queue head and a second
+  // compare.
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
-      rmw_blocked[g]    = rmw_flight_q[g];
-      ask_blocked[g]    = 1'b0;
-      rmw_flight_d[g]   = 1'b0;
-      push_blocked_d[g] = '0;
+      rmw_head_next[g] = rmw_start[g] ? rmw_addr_next[g] : rmw_addr[g];
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < Groups; g++) begin
+      rmw_blocked[g]      = rmw_flight_q[g];
+      ask_stay_blocked[g] = 1'b0;
+      ask_pop_blocked[g]  = 1'b0;
+      rmw_flight_d[g]     = 1'b0;
+      push_blocked_d[g]   = '0;
       for (int h = 0; h < Groups; h++) begin
         if (h != g) begin
           if (wr_valid[h] && (wr_addr[h] == rmw_addr[g])) begin
-            rmw_blocked[g] = 1'b1;
+            rmw_blocked[g]      = 1'b1;
+            ask_stay_blocked[g] = 1'b1;
           end
           if (wr_valid[h] && (wr_addr[h] == rmw_addr_next[g])) begin
-            ask_blocked[g] = 1'b1;
+            ask_pop_blocked[g] = 1'b1;
           end
           for (int j = 0; j < WordSlots; j++) begin
+            if (word_flight[h][j] && (word_addr[h][j] == rmw_addr[g])) begin
+              ask_stay_blocked[g] = 1'b1;
+            end
             if (word_flight[h][j] && (word_addr[h][j] == rmw_addr_next[g])) begin
-              ask_blocked[g] = 1'b1;
+              ask_pop_blocked[g] = 1'b1;
             end
           end
-          if (flight_next(rmw_view[h], rmw_addr_next[g])) begin
+          if (flight_next(rmw_view[h], rmw_head_next[g])) begin
             rmw_flight_d[g] = 1'b1;
           end
           for (int i = 0; i < WordSlots; i++) begin
@@ -168,6 +188,7 @@ module ldr_arb
           end
         end
       end
+      ask_blocked[g] = rmw_start[g] ? ask_pop_blocked[g] : ask_stay_blocked[g];
     end
   end
 
@@ -188,8 +209,7 @@ module ldr_arb
   // SLOT OWNER
   // The owner may start a burst or an RMW read. It keeps the turn while it still asks,
   // until its burst is accepted, and then hands it to the next group that asks.
-  // The RMW ask is checked against the read that waits in the next slot. The present head
-  // is undefined while the queue is empty, and the turn would then differ between channels.
+  // The RMW ask is checked against the read that waits in the next slot.
   assign request = ar_wait | (rmw_next & ~ask_blocked);
   assign owner_mask = group_mask_t'(1) << owner_q;
   assign owner_keeps = |(owner_mask & request) && !turn_done_q && !(|(owner_mask & ar_fire));

@@ -126,9 +126,9 @@ module ldr_axi_wr
   logic [WordIndexW-1:0] rmw_fifo_q[WordSlots];
   logic [WordIndexW-1:0] rmw_wr_q;
   logic [WordIndexW-1:0] rmw_rd_q;
-  logic [WordIndexW-1:0] rmw_rd_next;
   logic [WordIndexW:0] rmw_count_q;
   logic [WordIndexW:0] rmw_count_d;
+  logic [WordIndexW:0] rmw_count_up;  // count with the push of this cycle
   logic rmw_push;
 
   // RESTART FLUSH
@@ -410,22 +410,20 @@ module ldr_axi_wr
   end
 
   assign rmw_valid_o = (rmw_count_q != '0);
-  assign rmw_valid_next_o = (rmw_count_d != '0);
   assign rmw_multi_next_o = (rmw_count_d > (WordIndexW + 1)'(1));
   assign rmw_index_o = rmw_fifo_q[rmw_rd_q];
-  assign rmw_addr_o = word_addr_q[rmw_fifo_q[rmw_rd_q]];
 
-  // The arbiter hands out the next slot's turn from this address. While the queue is empty
-  // the head entry is stale or was never written, so a read queued now is taken from the
+  // The arbiter hands out the next slot's turn from the head of the next cycle. The pop
+  // comes late, through another group's push and rmw_hold, so both possible heads are
+  // shown and the arbiter picks one by the read it sees start. While the queue is empty
+  // the head entry is stale or was never written, so a read queued now is shown from the
   // merge stage instead.
-  always_comb begin
-    rmw_rd_next = rmw_rd_q + WordIndexW'(rmw_pop_i);
-    if (rmw_count_q > (WordIndexW + 1)'(rmw_pop_i)) begin
-      rmw_addr_next_o = word_addr_q[rmw_fifo_q[rmw_rd_next]];
-    end else begin
-      rmw_addr_next_o = merge_addr_q;
-    end
-  end
+  assign rmw_count_up = rmw_count_q + (WordIndexW + 1)'(active_i && rmw_push);
+  assign rmw_valid_next_o = !(active_i && flush_i) &&
+      (rmw_pop_i ? (rmw_count_up != (WordIndexW + 1)'(1)) : (rmw_count_up != '0));
+  assign rmw_addr_o = rmw_valid_o ? word_addr_q[rmw_fifo_q[rmw_rd_q]] : merge_addr_q;
+  assign rmw_addr_next_o = (rmw_count_q > (WordIndexW + 1)'(1)) ?
+      word_addr_q[rmw_fifo_q[rmw_rd_q+1'b1]] : merge_addr_q;
 
   // RESTART FLUSH
   // RMWs still waiting for their exchange read and the words of a partly received burst are

@@ -18,7 +18,7 @@ module ldr_arb_group
     input  logic                        room_i,        // R buffer room in the next cycle
     input  logic                        rmw_next_i,
     input  logic                        rmw_multi_i,
-    input  logic       [WordIndexW-1:0] rmw_entry_i,   // table entry of the oldest RMW
+    input  logic       [WordIndexW-1:0] rmw_entry_i,   // oldest RMW once the head moves
     input  logic                        push_want_i,
     input  logic       [WordIndexW-1:0] push_entry_i,
     input  logic       [ WordSlots-1:0] retire_i,      // RMWs that retire without a push
@@ -39,7 +39,7 @@ module ldr_arb_group
   logic issue_rmw;
   logic rmw_valid_q;
   logic rmw_next;
-  logic [WordIndexW-1:0] rmw_entry_q;  // oldest RMW, as the queue head shows it
+  logic [WordIndexW-1:0] rmw_entry_q;  // oldest RMW, kept until its read starts
 
   // AR GATE
   logic room_q;
@@ -95,7 +95,7 @@ module ldr_arb_group
       open_q        <= open_d;
       left_q        <= left_d;
       rmw_valid_q   <= rmw_next;
-      rmw_entry_q   <= rmw_entry_i;
+      rmw_entry_q   <= (rmw_valid_q && !issue_rmw) ? rmw_entry_q : rmw_entry_i;
       room_q        <= room_i;
       clear_q       <= !open_d && !rmw_next;
       clear_issue_q <= (!open_d || (left_d == '0)) && (!rmw_next || (!rmw_multi_i && !open_d));
@@ -109,7 +109,7 @@ module ldr_arb_group
   assign slot.open_next = open_d;
   assign slot.last_next = (left_d == '0);
   assign slot.rmw_next = rmw_next;
-  assign slot.rmw_addr = table_q[rmw_entry_q];
+  assign slot.rmw_addr = rmw_valid_q ? table_q[rmw_entry_q] : word_addr_i[rmw_entry_i];
   assign slot.rmw_addr_next = word_addr_i[rmw_entry_i];
   assign slot.word_addr = word_addr_i;
   assign slot.word_flight = flight_q;

@@ -187,9 +187,14 @@ module ldr_arb_tb
     return 1'b0;
   endfunction
 
-  // the ask is for the read that waits in the next slot
+  // The ask is for the read that waits in the next slot. That is the present oldest read
+  // unless it starts now, and the group shows the read behind it for that case.
+  function automatic word_addr_t ask_word(int unsigned g);
+    return (rd_valid[g] && !open[g]) ? rmw_addr_next[g] : rmw_addr[g];
+  endfunction
+
   function automatic logic ask_held(int unsigned g);
-    return pushed_on(g, rmw_addr_next[g]) || flight_on(g, rmw_addr_next[g], 1'b0);
+    return pushed_on(g, ask_word(g)) || flight_on(g, ask_word(g), 1'b0);
   endfunction
 
   function automatic logic asks(int unsigned g);
@@ -250,7 +255,13 @@ module ldr_arb_tb
             fail($sformatf("group %0d entry %0d held back %0d", g, i, blocked[g][i]));
           end
         end
-        if (rmw_hold[g] != (pushed_on(g, rmw_addr[g]) || flight_on(g, rmw_addr[g], 1'b1))) begin
+        // An empty queue shows the word a read queued now will have, which the hold has not
+        // been registered for, and no read is held then.
+        if (rmw_valid[g] && (rmw_hold[g] != (pushed_on(
+                g, rmw_addr[g]
+            ) || flight_on(
+                g, rmw_addr[g], 1'b1
+            )))) begin
           fail($sformatf("group %0d RMW hold %0d", g, rmw_hold[g]));
         end
         if (rd_valid[g] && ((proc.rd_group != GroupW'(g)) || (proc.rd_addr != rd_addr[g]))) begin

@@ -16,7 +16,7 @@ module ldr_arb_chk
     input logic       [   Groups-1:0] wr_valid,
     input word_addr_t                 wr_addr      [Groups],
     input word_addr_t                 rmw_addr     [Groups],
-    input word_addr_t                 rmw_addr_next[Groups],
+    input word_addr_t                 rmw_head_next[Groups],
     input word_addr_t [WordSlots-1:0] word_addr    [Groups],
     input logic       [WordSlots-1:0] word_flight  [Groups],
     input logic       [WordSlots-1:0] push_blocked [Groups],
@@ -162,7 +162,7 @@ module ldr_arb_chk
   logic prev_ok_q;
   word_addr_t [WordSlots-1:0] word_addr_q[Groups];
   logic [WordSlots-1:0] word_flight_q[Groups];
-  word_addr_t rmw_addr_next_q[Groups];
+  word_addr_t rmw_head_next_q[Groups];
   logic taken_q;
   logic [GroupW-1:0] taken_group_q;
   logic [WordAddrW-1:0] taken_addr_q;
@@ -181,7 +181,7 @@ module ldr_arb_chk
     end
     word_addr_q     <= word_addr;
     word_flight_q   <= word_flight;
-    rmw_addr_next_q <= rmw_addr_next;
+    rmw_head_next_q <= rmw_head_next;
     taken_group_q   <= push_select;
     taken_addr_q    <= proc_wr_addr;
   end
@@ -219,10 +219,10 @@ module ldr_arb_chk
             if (wr_valid[g] && word_flight[h][j] && (word_addr[h][j] == wr_addr[g])) begin
               presented_ok = 1'b0;
             end
-            if (word_flight[h][j] && (word_addr[h][j] == rmw_addr_next_q[g])) begin
+            if (word_flight[h][j] && (word_addr[h][j] == rmw_head_next_q[g])) begin
               rmw_flight_now = 1'b1;
             end
-            if (!ended[h][j] && (word_addr_q[h][j] == rmw_addr_next_q[g])) begin
+            if (!ended[h][j] && (word_addr_q[h][j] == rmw_head_next_q[g])) begin
               rmw_flight_last = 1'b1;
             end
             for (int i = 0; i < WordSlots; i++) begin
@@ -311,7 +311,7 @@ bind ldr_arb ldr_arb_chk #(
     .wr_valid     (wr_valid),
     .wr_addr      (wr_addr),
     .rmw_addr     (rmw_addr),
-    .rmw_addr_next(rmw_addr_next),
+    .rmw_head_next(rmw_head_next),
     .word_addr    (word_addr),
     .word_flight  (word_flight),
     .push_blocked (push_blocked_q),

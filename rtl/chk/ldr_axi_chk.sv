@@ -511,8 +511,9 @@ module ldr_axi_chk
       (aw_ptr == '0) && (w_ptr == '0) && (b_ptr == '0) && w_first && !bvalid_reg && !rvalid);
 
   // RMW ASK
-  // The arbiter gives the turn of the next slot from the address shown now, so it must be
-  // the head that the next cycle shows.
+  // The arbiter gives the turn of the next slot from the head shown now, or from the word
+  // behind it when the oldest read starts now, so that word must be the head that the next
+  // cycle shows.
   logic       ask_q;
   word_addr_t ask_addr_q;
 
@@ -525,7 +526,7 @@ module ldr_axi_chk
   end
 
   always_ff @(posedge clk_i) begin
-    ask_addr_q <= ask_addr;
+    ask_addr_q <= (rd_valid && !cur_valid) ? ask_addr : rmw_addr;
   end
 
   // PROOF PROPERTIES
@@ -577,7 +578,8 @@ module ldr_axi_chk
 
   // SEQUENCE FORMS FOR SIMULATION
   a_rmw_ask :
-  assert property (@(posedge clk_i) !rst_ni || !ask_q || (rmw_addr == ask_addr_q));
+  assert property (@(posedge clk_i) !rst_ni ||
+      ((ask_q == (rmw_count != '0)) && (!ask_q || (rmw_addr == ask_addr_q))));
 
   property p_first_beat;
     @(posedge clk_i) disable iff (!rst_ni || flush) (active && mon_first) |-> (rvalid == mon_due);
