@@ -57,11 +57,12 @@ Ports
 ``ldr_slot_if`` carries, from the group: ``ar_wait`` (ARVALID high and not taken, with
 room for a burst in the next cycle), ``ar_fire``, ``open``, ``open_next`` and
 ``last_next`` of the burst being issued, ``rmw_next``, the word of the oldest waiting
-RMW read (``rmw_addr``) and the word of the RMW read that will be oldest in the next cycle
-(``rmw_addr_next``), and the words of the write table with ``word_flight`` for the RMWs
-whose read is issued. A free table entry shows the word in the group's merge stage, which
-is the word it holds from the next cycle if it is allocated now. It carries back
-``push_blocked``, one bit per table entry, and ``rmw_hold`` for the oldest RMW read.
+RMW read (``rmw_addr``) and the word of the RMW read behind it (``rmw_addr_next``), and
+the words of the write table with ``word_flight`` for the RMWs whose read is issued.
+Where no such RMW read waits, ``rmw_addr`` and ``rmw_addr_next`` show the word in the
+group's merge stage. A free table entry shows that word as well, which is the word it
+holds from the next cycle if it is allocated now. It carries back ``push_blocked``, one
+bit per table entry, and ``rmw_hold`` for the oldest RMW read.
 
 Registers
 ---------
@@ -115,11 +116,20 @@ or this slot is a processor slot, ``others_last_q`` is set and the group has no 
 waiting. The gate is an AND of flops with the group's own gate, so no AXI input reaches
 any ARREADY. The owner rule itself is in the specification.
 
-The RMW part of a group's ask is for the next slot, so its hazard check uses
-``rmw_addr_next``, while ``rmw_hold`` in the slot itself uses ``rmw_addr``. The head of an
-empty RMW queue points at an entry that is stale or was never written. An ask checked
-against it gave different turns in different channels, with random initial values, and
-the channels then issued different reads in the same slot.
+The RMW part of a group's ask is for the read that waits in the next slot. That is the
+oldest read (``rmw_addr``), unless it starts in this slot, and then the one behind it
+(``rmw_addr_next``). Whether it starts depends on ``rmw_hold``, and so on the pushes that
+other groups present in this cycle. The arbiter therefore checks the ask against both
+words and selects one with the RMW read it sees start on the group's read port. A single
+word of the next cycle from the group put the group's queue head and a second address
+compare behind ``rmw_hold``, and the path from one group's push through another group's
+queue to ``owner_q`` missed the core clock at three groups.
+
+The head of an empty RMW queue points at an entry that is stale or was never written.
+An ask checked against it gave different turns in different channels, with random
+initial values, and the channels then issued different reads in the same slot. The
+group shows its merge stage in that case, which holds the word of any RMW read queued in
+this cycle, and ``rmw_next`` masks the ask otherwise.
 
 We kept the AR gate of ``ldr_axi_rd`` unchanged and masked its schedule instead, so the
 latency proof and the AR reference of the AXI checker hold for every group as they are.
@@ -130,8 +140,8 @@ Hazards
 The hazard logic compares, for every pair of groups, each table word of one with each
 word in flight of the other (``push_blocked``), and the oldest RMW read of one with the
 presented push and the words in flight of the other (``rmw_hold``). At three groups that
-is 432 word comparators for the table entries, 24 for the pushes taken and 114 for the
-RMW reads and asks. A group picks the lowest
+is 432 word comparators for the table entries, 24 for the pushes taken and 162 for the
+RMW reads and the two words of each ask. A group picks the lowest
 table entry that is ready and not blocked, and keeps a refused push selected, so a
 presented push is never blocked afterwards.
 
@@ -139,7 +149,8 @@ The RMW part of both waits is registered. In every cycle the arbiter builds the 
 RMWs that will be in flight in the next cycle: those in flight now, less the one whose
 group has its push on that word taken now, plus the one whose read starts now (its word
 taken from the group's read port). It compares that set with the words the groups will
-hold in the next cycle, which are the table words and ``rmw_addr_next``, and loads
+hold in the next cycle, which are the table words and the head of each RMW queue
+(``rmw_addr``, or ``rmw_addr_next`` when the oldest read starts), and loads
 ``push_blocked_q`` and ``rmw_flight_q``. Only ``push_blocked_q`` and the push rotation
 then lie between a group's table and the write queue. ``rmw_hold`` still compares the
 oldest RMW read with the pushes presented in the same cycle, since a push can be
@@ -176,7 +187,7 @@ Verification
      - pass
    * - ``make formal-arb``
      - ``dv/arb/ldr_arb.sby`` at 2 groups, unbounded (abc pdr)
-     - pass, about 10 s (5 s of abc pdr)
+     - pass, about 11 s of process time
    * - ``make lint-arb``
      - Verilator and slang on the wrapper at 1 and 3 groups, and a yosys check on
        ``ldr_top`` at 3 groups that no AXI input reaches an ARREADY, AWREADY or WREADY
@@ -185,18 +196,20 @@ Verification
 
 The testbench drives each group through ``dv/arb/ldr_arb_group.sv``, a model of the slot
 and push behaviour of ``ldr_axi`` from free inputs: a burst open with its remaining
-beats, the AR gate of release 1.0, RMW reads on chosen table entries and pushes of
-chosen entries. Every group's table starts with the same eight words in its own order,
-so the groups meet on every word, and a free entry that is not chosen for a push takes a
-word from a pool of twelve in 5% of the active cycles, shown a cycle ahead as
-``ldr_axi_wr`` shows it. Restarts come every 3,000 cycles on average. In every cycle
-the testbench compares the design with the rules of the specification, computed from
-what the groups show: the turn owner and the AR gate of each group, the slot kind each
-group sees, the push group and ``wr_ready`` of each group, the blocked table entries,
-``rmw_hold`` and ``rd_group``. The reference counts an RMW that retired uncorrectable
-in the cycle before as still in flight for the blocked entries and ``rmw_hold``. It fails when a group asks for 4,000 cycles without owning the turn or a
-presented push waits that long, and when a test meets no hazard or, in
-``arb_stream``, leaves more than 3% of the processor slots free while every group asks.
+beats, the AR gate of release 1.0, RMW reads on chosen table entries, the oldest of which
+stays until its read starts, and pushes of chosen entries. Every group's table starts
+with the same eight words in its own order, so the groups meet on every word, and a free
+entry that is not chosen for a push takes a word from a pool of twelve in 5% of the
+active cycles, shown a cycle ahead as ``ldr_axi_wr`` shows it. Restarts come every 3,000
+cycles on average. In every cycle the testbench compares the design with the rules of the
+specification, computed from what the groups show: the turn owner and the AR gate of each
+group, the slot kind each group sees, the push group and ``wr_ready`` of each group, the
+blocked table entries, ``rmw_hold`` while an RMW read waits, and ``rd_group``. The
+reference counts an RMW that retired uncorrectable in the cycle before as still in flight
+for the blocked entries and ``rmw_hold``. It fails when a group asks for 4,000 cycles
+without owning the turn or a presented push waits that long, and when a test meets no
+hazard or, in ``arb_stream``, leaves more than 3% of the processor slots free while every
+group asks.
 
 The proof uses the same group model with every stimulus free, two table entries per
 group on four words and ARVALID held until its handshake. An entry may take a new word
@@ -226,7 +239,7 @@ group always hold different words. It proves the checker's properties:
 The same properties run as concurrent assertions in the testbench and in every
 top-level test. The four mutant rows of the unit (``make mutants``) are all killed by
 ``make test-arb``. A coverage build of ``make test-arb`` alone (``COVERAGE=1``, report
-by ``dv/cover/coverage.py``) covers 66 of 66 lines and 38 of 38 branches of ``ldr_arb``.
+by ``dv/cover/coverage.py``) covers 71 of 71 lines and 44 of 44 branches of ``ldr_arb``.
 
 With one group there is no other group to compare with, so the hazard registers stay at
 zero and the unit is the pass-through of release 1.0.
@@ -238,9 +251,11 @@ Limitations
   group's bursts, its RMW reads and the schedule.
 * The proof and the testbench use a model of the group, not ``ldr_axi`` itself. The
   top-level tests at 2 and 3 groups cover the pair.
-* The hazard registers were timed in the flow's synthesis of the unit, not in layout.
-  Synthesis of ``ldr_arb_wrap`` at 3 groups with static timing at the slow corner gives
-  +63.9 ps of core-clock setup slack, on a port-to-port path of the push rotation,
-  against -22.3 ps on the RMW hazard compares before the registers were added.
+* The arbiter was timed in the flow's synthesis, not in layout. Synthesis of ``ldr_top``
+  at 3 groups with a share array of 2^10 words, and static timing at the slow corner with
+  ideal clocks, gives +224.6 ps of core-clock setup slack. The worst path runs from a
+  group's write table into the share write queue, and ``owner_q`` meets with +284.4 ps.
+  With a single word of the next cycle from each group, ``owner_q`` missed by 94.6 ps in
+  the same setup.
 * An RMW that retires as uncorrectable blocks other groups' pushes and RMW reads on its
   word one cycle longer than needed.

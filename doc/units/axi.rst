@@ -183,8 +183,11 @@ arbiter:
   (the next value of the credit, burst-count and error-burst test);
 * ``ar_fire``, ``open``, ``open_next`` and ``last_next`` of the burst being issued;
 * ``rmw_next``, the word of the oldest waiting RMW read (``rmw_addr``) and the word of
-  the RMW read that will be oldest in the next cycle (``rmw_addr_next``, taken from the
-  merge stage when the read is queued into an empty queue), which ``a_rmw_ask`` checks;
+  the RMW read behind it (``rmw_addr_next``), each taken from the merge stage when no
+  such read waits. The oldest read of the next cycle is ``rmw_addr_next`` if the oldest
+  read starts in this cycle and ``rmw_addr`` otherwise, which ``a_rmw_ask`` checks.
+  ``rmw_next`` is also selected by the start of the read, so that ``rmw_hold`` reaches it
+  through a select only;
 * the word of every table entry, and ``word_flight`` for the entries whose RMW read is
   issued (``word_read_q``, set at the read and cleared when the entry is taken again).
 
