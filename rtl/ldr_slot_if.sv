@@ -11,7 +11,7 @@ interface ldr_slot_if;
   logic                       last_next;  // the open burst's next beat is its last
   logic                       rmw_next;  // an RMW read waits next cycle
   word_addr_t                 rmw_addr;  // word of the oldest waiting RMW read
-  word_addr_t                 rmw_addr_next;  // word of the oldest RMW read waiting next cycle
+  word_addr_t                 rmw_addr_next;  // word of the RMW read behind the oldest one
 
   // write table, from the group
   word_addr_t [WordSlots-1:0] word_addr;
