@@ -541,6 +541,7 @@ module ldr_fault
   logic [ErrCountW-1:0] wb_lost_d;
   logic [  ErrCountW:0] wb_lost_sum;
   logic [ErrCountW-1:0] wb_sent_q;
+  logic [ErrCountW-1:0] wb_sent_d;
   logic                 wb_clear;
   logic                 wb_sample;
 
@@ -558,15 +559,42 @@ module ldr_fault
     end
   end
 
+  always_comb begin
+    wb_sent_d = wb_sent_q;
+    if (wb_sample || wb_clear) begin
+      wb_sent_d = wb_sample ? wb_lost_d : '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       wb_lost_q <= '0;
       wb_sent_q <= '0;
     end else begin
       wb_lost_q <= wb_lost_d;
-      if (wb_sample || wb_clear) begin
-        wb_sent_q <= wb_sample ? wb_lost_d : '0;
-      end
+      wb_sent_q <= wb_sent_d;
+    end
+  end
+
+  // LOCAL FIELDS OF THE HEALTH WORD
+  // The rebuild status and the nibble of the next frame are taken at the edge, so no input
+  // reaches the record built in slot 0 through logic.
+  logic [NibbleIndexW-1:0] next_nibble;
+  logic [WbLostNibbleW-1:0] wb_nibble_q;
+  logic rb_error_q;
+  logic rb_lost_q;
+
+  assign next_nibble = tbase.frame[NibbleIndexW-1:0] + 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wb_nibble_q <= '0;
+      rb_error_q  <= 1'b0;
+      rb_lost_q   <= 1'b0;
+    end else if (edge_load) begin
+      wb_nibble_q <= wb_sent_d[WbLostNibbleW*next_nibble+:WbLostNibbleW];
+      rb_error_q  <= rebuild.error;
+      rb_lost_q   <= rebuild.lost;
     end
   end
 
@@ -574,7 +602,7 @@ module ldr_fault
   always_comb begin
     own.health = '0;
     own.health.exclude = pol_q.exclude;
-    own.health.rebuild_lost = rebuild.lost;
+    own.health.rebuild_lost = rb_lost_q;
     own.health.erasure = |pol_q.exclude;
     own.health.accuse = count_accuse | mask_accuse_q;
     own.health.locked = settled_q;
@@ -582,10 +610,10 @@ module ldr_fault
     own.health.adopted = pol_q.adopted;
     own.health.rebuild_active = pol_q.rb_active;
     own.health.rebuild_target = pol_q.rb_target;
-    own.health.rebuild_error = rebuild.error;
+    own.health.rebuild_error = rb_error_q;
     own.health.cluster_hold = pol_q.hold;
     own.health.rebuild_progress = progress_q;
-    own.health.wb_lost = wb_sent_q[WbLostNibbleW*tbase.frame[NibbleIndexW-1:0]+:WbLostNibbleW];
+    own.health.wb_lost = wb_nibble_q;
   end
 
   always_comb begin

@@ -43,8 +43,8 @@ module ldr_fault_cap
     input logic pass_start_i,  // rebuild pass starts
 
     // OUTPUTS
-    output logic [   PayloadW-1:0] report_o,    // slice frame_i mod ReportSlices
-    output logic [NumChannels-1:0] accuse_o,
+    output logic [   PayloadW-1:0] report_o,    // slice of the next frame, taken at the edge
+    output logic [NumChannels-1:0] accuse_o,    // decided at the edge
     output logic                   req_valid_o  // request seen ReqToRes active cycles ago
 );
 
@@ -161,26 +161,35 @@ module ldr_fault_cap
   end
 
   // LOCAL COUNTERS
+  // Counters, captures and pass counts have their next state apart, since the report slice
+  // is taken from it at the edge.
   count_t [NumCounters-1:0] count_q;
+  count_t [NumCounters-1:0] count_d;
   logic   [NumCounters-1:0] count_step;
 
   assign count_step = {
     word_valid & any_uncorr, lost_i, missing_i, crc_error_i, {NumChannels{word_valid}} & named
   };
 
+  always_comb begin
+    for (int i = 0; i < NumCounters; i++) begin
+      count_d[i] = clear_i ? '0 : sat_add(count_q[i], {2'b00, count_step[i]});
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear_i) begin
+    if (!rst_ni) begin
       count_q <= '0;
     end else begin
-      for (int i = 0; i < NumCounters; i++) begin
-        count_q[i] <= sat_add(count_q[i], {2'b00, count_step[i]});
-      end
+      count_q <= count_d;
     end
   end
 
   // CAPTURES
   logic [NumCaptures-1:0][PayloadW-1:0] cap_addr_q;
   logic [NumCaptures-1:0][PayloadW-1:0] cap_synd_q;
+  logic [NumCaptures-1:0][PayloadW-1:0] cap_addr_d;
+  logic [NumCaptures-1:0][PayloadW-1:0] cap_synd_d;
   logic [   PayloadW-1:0]               corr_addr;
   logic [   PayloadW-1:0]               corr_synd;
   logic [   PayloadW-1:0]               uncorr_addr;
@@ -206,27 +215,39 @@ module ldr_fault_cap
   assign corr_synd = {1'b1, 15'd0, res_syndrome_i[corr_index]};
   assign uncorr_synd = {1'b1, 15'd0, res_syndrome_i[uncorr_index]};
 
+  always_comb begin
+    cap_addr_d = cap_addr_q;
+    cap_synd_d = cap_synd_q;
+    if (clear_i) begin
+      cap_addr_d = '0;
+      cap_synd_d = '0;
+    end else begin
+      if (take_corr && !cap_addr_q[CapFirstCorr][PayloadW-1]) begin
+        cap_addr_d[CapFirstCorr] = corr_addr;
+        cap_synd_d[CapFirstCorr] = corr_synd;
+      end
+      if (take_corr) begin
+        cap_addr_d[CapLastCorr] = corr_addr;
+        cap_synd_d[CapLastCorr] = corr_synd;
+      end
+      if (take_uncorr && !cap_addr_q[CapFirstUncorr][PayloadW-1]) begin
+        cap_addr_d[CapFirstUncorr] = uncorr_addr;
+        cap_synd_d[CapFirstUncorr] = uncorr_synd;
+      end
+      if (take_uncorr) begin
+        cap_addr_d[CapLastUncorr] = uncorr_addr;
+        cap_synd_d[CapLastUncorr] = uncorr_synd;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear_i) begin
+    if (!rst_ni) begin
       cap_addr_q <= '0;
       cap_synd_q <= '0;
     end else begin
-      if (take_corr && !cap_addr_q[CapFirstCorr][PayloadW-1]) begin
-        cap_addr_q[CapFirstCorr] <= corr_addr;
-        cap_synd_q[CapFirstCorr] <= corr_synd;
-      end
-      if (take_corr) begin
-        cap_addr_q[CapLastCorr] <= corr_addr;
-        cap_synd_q[CapLastCorr] <= corr_synd;
-      end
-      if (take_uncorr && !cap_addr_q[CapFirstUncorr][PayloadW-1]) begin
-        cap_addr_q[CapFirstUncorr] <= uncorr_addr;
-        cap_synd_q[CapFirstUncorr] <= uncorr_synd;
-      end
-      if (take_uncorr) begin
-        cap_addr_q[CapLastUncorr] <= uncorr_addr;
-        cap_synd_q[CapLastUncorr] <= uncorr_synd;
-      end
+      cap_addr_q <= cap_addr_d;
+      cap_synd_q <= cap_synd_d;
     end
   end
 
@@ -234,7 +255,9 @@ module ldr_fault_cap
   // A scrub pass completes with the frame that reads the top 64 words, so the frame index
   // n >> p has its low WordsLog2 - 6 bits all ones.
   count_t                 pass_uncorr_q;
+  count_t                 pass_uncorr_d;
   count_t                 scrub_passes_q;
+  count_t                 scrub_passes_d;
   logic   [FrameNumW-1:0] scrub_index;
   logic                   scrub_frame;
   logic                   pass_wraps;
@@ -252,64 +275,92 @@ module ldr_fault_cap
   logic unused_index;
   assign unused_index = ^scrub_index;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear_i) begin
-      pass_uncorr_q  <= '0;
-      scrub_passes_q <= '0;
+  always_comb begin
+    pass_uncorr_d  = pass_uncorr_q;
+    scrub_passes_d = scrub_passes_q;
+    if (clear_i) begin
+      pass_uncorr_d  = '0;
+      scrub_passes_d = '0;
     end else begin
       if (pass_start_i) begin
-        pass_uncorr_q <= '0;
+        pass_uncorr_d = '0;
       end else if (take_uncorr && req_out.requester == ReqRebuild) begin
-        pass_uncorr_q <= sat_add(pass_uncorr_q, 3'd1);
+        pass_uncorr_d = sat_add(pass_uncorr_q, 3'd1);
       end
       if (edge_load_i && scrub_frame && pass_wraps) begin
-        scrub_passes_q <= sat_add(scrub_passes_q, 3'd1);
+        scrub_passes_d = sat_add(scrub_passes_q, 3'd1);
       end
     end
   end
 
-  // REPORT SLICE
-  logic [ReportSlices-1:0][PayloadW-1:0] slices;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pass_uncorr_q  <= '0;
+      scrub_passes_q <= '0;
+    end else begin
+      pass_uncorr_q  <= pass_uncorr_d;
+      scrub_passes_q <= scrub_passes_d;
+    end
+  end
 
+  // REPORT SLICE
+  // The slice of the next frame is taken at the edge from the next state, so the record
+  // built in slot 0 reads a register and the edge cycle's counts and clear are in it.
+  logic [ReportSlices-1:0][PayloadW-1:0] slices;
+  logic [    PayloadW-1:0]               report_q;
+  logic [   FrameNumW-1:0]               next_frame;
+
+  assign next_frame = frame_i + 1'b1;
   assign slices = {
-    scrub_passes_q,
-    pass_uncorr_q,
-    cap_synd_q[CapLastUncorr],
-    cap_addr_q[CapLastUncorr],
-    cap_synd_q[CapFirstUncorr],
-    cap_addr_q[CapFirstUncorr],
-    cap_synd_q[CapLastCorr],
-    cap_addr_q[CapLastCorr],
-    cap_synd_q[CapFirstCorr],
-    cap_addr_q[CapFirstCorr],
-    count_q[CntUncorr],
-    count_q[CntLost2],
-    count_q[CntLost1],
-    count_q[CntLost0],
-    count_q[CntMiss2],
-    count_q[CntMiss1],
-    count_q[CntMiss0],
-    count_q[CntCrc2],
-    count_q[CntCrc1],
-    count_q[CntCrc0],
-    count_q[CntSym3],
-    count_q[CntSym2],
-    count_q[CntSym1],
-    count_q[CntSym0]
+    scrub_passes_d,
+    pass_uncorr_d,
+    cap_synd_d[CapLastUncorr],
+    cap_addr_d[CapLastUncorr],
+    cap_synd_d[CapFirstUncorr],
+    cap_addr_d[CapFirstUncorr],
+    cap_synd_d[CapLastCorr],
+    cap_addr_d[CapLastCorr],
+    cap_synd_d[CapFirstCorr],
+    cap_addr_d[CapFirstCorr],
+    count_d[CntUncorr],
+    count_d[CntLost2],
+    count_d[CntLost1],
+    count_d[CntLost0],
+    count_d[CntMiss2],
+    count_d[CntMiss1],
+    count_d[CntMiss0],
+    count_d[CntCrc2],
+    count_d[CntCrc1],
+    count_d[CntCrc0],
+    count_d[CntSym3],
+    count_d[CntSym2],
+    count_d[CntSym1],
+    count_d[CntSym0]
   };
 
-  assign report_o = slices[frame_i[ReportIndexW-1:0]];
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      report_q <= '0;
+    end else if (edge_load_i) begin
+      report_q <= slices[next_frame[ReportIndexW-1:0]];
+    end
+  end
+
+  assign report_o = report_q;
 
   // ACCUSATION WINDOWS
-  // Channel d is reached over link (d - channel_id_i - 1) mod 4. Both window counts are kept
-  // and compared with the threshold in force, so a threshold that changes at an edge applies
-  // at once to the window that has just ended. The edge cycle's own errors close its window.
+  // Channel d is reached over link (d - channel_id_i - 1) mod 4. Both window counts are kept.
+  // Accusations are decided at the edge from the counts after it, the edge cycle's errors
+  // closing its window, and from the threshold of the frame that ends there. The threshold
+  // agreed at that edge arrives only in the next cycle, which can be slot 0 itself, so a
+  // compare with it would lie between the threshold and the record in one cycle.
   count_t [NumChannels-1:0] window_q;
   count_t [NumChannels-1:0] window_prev_q;
+  count_t [NumChannels-1:0] window_d;
+  count_t [NumChannels-1:0] window_prev_d;
   logic   [NumChannels-1:0] reached;
-  logic   [NumChannels-1:0] reached_prev;
+  logic   [NumChannels-1:0] accuse_q;
   logic                     window_end;
-  logic   [  FrameNumW-1:0] next_frame;
 
   logic   [NumChannels-1:0] link_crc;
   logic   [NumChannels-1:0] link_missing;
@@ -318,7 +369,6 @@ module ldr_fault_cap
   assign link_crc = {1'b0, crc_error_i};
   assign link_missing = {1'b0, missing_i};
   assign link_lost = {1'b0, lost_i};
-  assign next_frame = frame_i + 1'b1;
   assign window_end = edge_load_i & ((next_frame & ~({FrameNumW{1'b1}} << accuse_window_i)) == '0);
 
   for (genvar d = 0; d < NumChannels; d++) begin : g_window
@@ -329,22 +379,30 @@ module ldr_fault_cap
     assign link = ChanW'(d) - channel_id_i - 1'b1;
     assign step = 3'(word_valid & named[d]) + 3'(link_crc[link]) + 3'(link_missing[link])
         + 3'(link_lost[link]);
-    assign reached[d] = accuse_threshold_i != '0 && window_q[d] >= accuse_threshold_i;
-    assign reached_prev[d] = accuse_threshold_i != '0 && window_prev_q[d] >= accuse_threshold_i;
+    assign window_d[d] = window_end ? '0 : sat_add(window_q[d], step);
+    assign window_prev_d[d] = window_end ? sat_add(window_q[d], step) : window_prev_q[d];
+    assign reached[d] = (ChanW'(d) != channel_id_i) && accuse_threshold_i != '0
+        && (window_d[d] >= accuse_threshold_i || window_prev_d[d] >= accuse_threshold_i);
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         window_q[d] <= '0;
         window_prev_q[d] <= '0;
-      end else if (window_end) begin
-        window_q[d] <= '0;
-        window_prev_q[d] <= sat_add(window_q[d], step);
       end else begin
-        window_q[d] <= sat_add(window_q[d], step);
+        window_q[d] <= window_d[d];
+        window_prev_q[d] <= window_prev_d[d];
       end
     end
-
-    assign accuse_o[d] = (ChanW'(d) != channel_id_i) & (reached[d] | reached_prev[d]);
   end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      accuse_q <= '0;
+    end else if (edge_load_i) begin
+      accuse_q <= reached;
+    end
+  end
+
+  assign accuse_o = accuse_q;
 
 endmodule

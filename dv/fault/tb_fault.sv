@@ -238,6 +238,11 @@ module tb_fault;
     logic [15:0] wb_sent;  // count sampled for the nibbles of the current group
     int window[NumChannels];
     int window_prev[NumChannels];
+    // taken at the edge for the record of the next frame
+    bit [3:0] accuse;
+    logic [31:0] report;
+    bit rb_error;
+    bit rb_lost;
   } local_t;
 
   typedef struct {
@@ -590,10 +595,14 @@ module tb_fault;
       lm[i].window[d] = 0;
       lm[i].window_prev[d] = 0;
     end
+    lm[i].accuse = '0;
+    lm[i].report = '0;
+    lm[i].rb_error = 0;
+    lm[i].rb_lost = 0;
     for (int k = 0; k < ReqToRes; k++) req_line[i][k] = '{valid: 0, requester: 0, group: 0, addr: 0};
   endtask
 
-  // Both windows are compared with the threshold in force now.
+  // Both windows are compared with the threshold in force in the last slot.
   function automatic bit [3:0] count_accuse(int i);
     bit [3:0] accuse;
     accuse = '0;
@@ -767,24 +776,22 @@ module tb_fault;
       if (h.exclude !== m[i].exclude || h.erasure !== (|m[i].exclude) || h.started !== m[i].started
           || h.adopted !== m[i].adopted || h.cluster_hold !== m[i].hold
           || h.rebuild_active !== m[i].rb_active || h.locked !== settled[i]
-          || h.rebuild_error !== rb_error[i] || h.rebuild_progress !== 8'(m[i].progress)
-          || h.rebuild_lost !== rb_lost[i] || h.spare_mode !== '0)
+          || h.rebuild_error !== lm[i].rb_error || h.rebuild_progress !== 8'(m[i].progress)
+          || h.rebuild_lost !== lm[i].rb_lost || h.spare_mode !== '0)
         fail($sformatf("ch%0d health word %h", i, h));
       if (h.wb_lost !== lm[i].wb_sent[4*(int'(t_frame)%4)+:4])
         fail($sformatf("ch%0d lost write-back nibble %h of %h", i, h.wb_lost, lm[i].wb_sent));
       if (h.wb_lost != 0) cov_wb_nibbles++;
-      if (h.accuse !== (count_accuse(i) | m[i].mask_accuse))
+      if (h.accuse !== (lm[i].accuse | m[i].mask_accuse))
         fail($sformatf(
-             "ch%0d accuse %b model %b | %b", i, h.accuse, count_accuse(i), m[i].mask_accuse));
-      if (o_report[i] !== model_slice(i, int'(t_frame) % ReportSlices))
+             "ch%0d accuse %b model %b | %b", i, h.accuse, lm[i].accuse, m[i].mask_accuse));
+      if (o_report[i] !== lm[i].report)
         fail($sformatf(
              "ch%0d report slice %0d %h model %h",
              i,
              int'(t_frame) % ReportSlices,
              o_report[i],
-             model_slice(
-                 i, int'(t_frame) % ReportSlices
-             )
+             lm[i].report
              ));
       cov_reports++;
     end
@@ -850,6 +857,12 @@ module tb_fault;
         end
         if (live && t_edge && m[i].events[5]) lm[i].pass_uncorr = 0;
         if (run && edge_load && int'(t_frame) % 4 == 3) lm[i].wb_sent = 16'(lm[i].wb_lost);
+        if (run && edge_load) begin
+          lm[i].accuse = count_accuse(i);
+          lm[i].report = model_slice(i, (int'(t_frame) + 1) % ReportSlices);
+          lm[i].rb_error = rb_error[i];
+          lm[i].rb_lost = rb_lost[i];
+        end
       end
     end
 
@@ -1163,8 +1176,8 @@ module tb_fault;
     expect_all('1, "inclusion after a clean pass", 1, 4'b0000);
 
     // threshold raised at a window end
-    // Counts gathered under threshold 0 accuse nobody, and the new threshold applies to the
-    // window that has just ended.
+    // Counts gathered under threshold 0 accuse nobody, and a threshold raised in the frame
+    // after a window end applies to that window at the next edge.
     accuse_threshold = 16'd0;
     accuse_window = 4'd1;
     named_bias[0] = 2;
