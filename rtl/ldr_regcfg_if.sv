@@ -10,6 +10,7 @@ interface ldr_regcfg_if;
   logic [1:0]                            scrub_period;  // scrub in frames where frame mod 2**p is 0
   logic [3:0]                            rebuild_rate;  // next frame's rate, set at the delivery
   logic [ErrCountW-1:0]                  accuse_threshold;  // errors per window that accuse
+  logic [ErrCountW-1:0]                  accuse_threshold_next;  // voted for the next frame
   logic [3:0]                            accuse_window;  // window of 2**w frames
   logic [7:0]                            cmd_watchdog;  // frames
   logic [7:0]                            start_watchdog;  // frames
@@ -27,6 +28,7 @@ interface ldr_regcfg_if;
       output scrub_period,
       output rebuild_rate,
       output accuse_threshold,
+      output accuse_threshold_next,
       output accuse_window,
       output cmd_watchdog,
       output start_watchdog,
@@ -43,6 +45,7 @@ interface ldr_regcfg_if;
       input scrub_period,
       input rebuild_rate,
       input accuse_threshold,
+      input accuse_threshold_next,
       input accuse_window,
       input cmd_watchdog,
       input start_watchdog,

@@ -334,8 +334,9 @@ module ldr_regs
   assign regcfg.start_watchdog = agreed_q.start_watchdog;
   assign regcfg.narrow_band = agreed_q.narrow_band;
 
-  // The schedule looks ahead into the next frame and adds the edge itself.
+  // The schedule and the accusation compare look ahead into the next frame at the edge.
   assign regcfg.rebuild_rate = next_q.rebuild_rate;
+  assign regcfg.accuse_threshold_next = next_q.accuse_threshold;
 
   // COMMAND
   cmd_word_t cmd_q;

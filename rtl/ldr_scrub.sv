@@ -268,6 +268,7 @@ module ldr_scrub
           regcfg.narrow_band,
           regcfg.rebuild_rate,
           regcfg.accuse_threshold,
+          regcfg.accuse_threshold_next,
           regcfg.accuse_window,
           regcfg.cmd_watchdog,
           regcfg.start_watchdog,

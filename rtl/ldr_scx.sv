@@ -313,6 +313,7 @@ module ldr_scx
     regcfg.scrub_period,
     regcfg.rebuild_rate,
     regcfg.accuse_threshold,
+    regcfg.accuse_threshold_next,
     regcfg.accuse_window,
     regcfg.cmd_watchdog,
     regcfg.start_watchdog,

@@ -96,7 +96,8 @@ The policy registers map onto ``settings_t`` as follows.
      - ``regcfg.rebuild_rate`` (from ``next_q``)
    * - ``ACCUSE``
      - ``accuse_threshold``, ``accuse_window``
-     - ``regcfg.accuse_threshold``, ``regcfg.accuse_window``
+     - ``regcfg.accuse_threshold``, ``regcfg.accuse_window``, and
+       ``regcfg.accuse_threshold_next`` (from ``next_q``)
    * - ``WATCHDOG``
      - ``cmd_watchdog``, ``start_watchdog``
      - ``regcfg.cmd_watchdog``, ``regcfg.start_watchdog``
@@ -110,9 +111,10 @@ words 8 and 9. At ``agree.valid`` the unit votes the four delivered settings wor
 ``adopted`` with ``cluster_hold`` clear, and each bit takes the larger side, or the reset
 value on a tie or with no voters. In the last slot ``next_q`` moves into ``agreed_q`` and
 returns to the reset values, so a frame without a delivery votes as an empty set. Every
-agreed output comes from ``agreed_q`` except ``regcfg.rebuild_rate``, which
-comes from ``next_q`` instead, because the schedule reads the next frame's rate ahead of
-the edge and loads it in the last slot itself. A restart loads the reset values into
+agreed output comes from ``agreed_q`` except ``regcfg.rebuild_rate`` and
+``regcfg.accuse_threshold_next``, which come from ``next_q`` instead. The schedule reads
+the next frame's rate ahead of the edge and loads it in the last slot itself, and the
+fault unit compares its error counts with the next threshold in that slot. A restart loads the reset values into
 both. The vote is a 4-input count per bit, taken from the registered agreed records, and
 is registered once.
 

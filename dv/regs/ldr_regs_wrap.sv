@@ -150,4 +150,8 @@ module ldr_regs_wrap
   assign cmd_write_o = regcfg.cmd_write;
   assign cmd_word_o = regcfg.cmd_word;
 
+  // The look-ahead threshold is checked through the fault unit.
+  logic unused_outputs;
+  assign unused_outputs = ^regcfg.accuse_threshold_next;
+
 endmodule

@@ -161,6 +161,7 @@ module tb_scrub;
   assign regcfg.rebuild_rate = 4'(rate_cur);
   assign regcfg.narrow_band = 1'b0;
   assign regcfg.accuse_threshold = '0;
+  assign regcfg.accuse_threshold_next = '0;
   assign regcfg.accuse_window = '0;
   assign regcfg.cmd_watchdog = '0;
   assign regcfg.start_watchdog = '0;

@@ -108,6 +108,7 @@ module ldr_scx_wrap
   assign regcfg.scrub_period = '0;
   assign regcfg.rebuild_rate = '0;
   assign regcfg.accuse_threshold = '0;
+  assign regcfg.accuse_threshold_next = '0;
   assign regcfg.accuse_window = '0;
   assign regcfg.cmd_watchdog = '0;
   assign regcfg.start_watchdog = '0;
