@@ -685,11 +685,10 @@ itself and of the fault state.
      - ``wb_lost``
      - nibble ``n mod 4`` of the lost write-back count, in frame ``n``
 
-Bits 6..5 are zero. The accusations, ``rebuild_error``, ``rebuild_lost`` and the
-``wb_lost`` nibble of the health word of frame ``n`` are taken at the edge before ``n``,
-so the rebuild status is the one of the last slot of frame ``n - 1``. The report slice
-(record word 7) of frame ``n`` is slice ``n mod 16`` of this channel's local counters and
-captures, also taken at that edge, with the counts and any clear of its last slot, so the
+Bits 6..5 are zero. ``rebuild_error`` and ``rebuild_lost`` in the health word of frame
+``n`` are the values seen in the last slot of frame ``n - 1``, so a change of the rebuild
+status made in that slot shows one frame later. The report slice (record word 7) of
+frame ``n`` is slice ``n mod 16`` of this channel's local counters and captures, so the
 whole report travels once every 16 frames. Counters are 16 bits and saturate. Link CRC errors,
 missing flits and lost exchange copies are counted only while the channel is adopted,
 so the start-up of the links accuses nobody.
@@ -980,17 +979,14 @@ whose agreed mask differs from its own. At a frame edge with no channel excluded
 itself accuse is excluded (the lowest number if there were two). Exclusion switches
 every decoder to erasure mode for that channel from the next frame on.
 
-Accusations are decided at every edge, from both window counts after the edge has ended
-a window and from the threshold in force in the frame that ends there, not the one in
-force when the counts were gathered. The health word of frame ``n`` shows the
-accusations decided at the edge before ``n``. Errors are counted under every threshold, 0
-included. A new ``THRESHOLD`` agreed for frame ``n`` therefore first applies at the edge
-that ends ``n``, to the window that ended before ``n`` as well while it is the previous
-window, and a new ``WINDOW`` moves the next window end and clears no count. For example,
-with a window of two frames, 4 errors in frames 106 and 107 and a threshold changed from 0
-to 3 for frame 108, the health word of frame 109 accuses and those of frames 108 and 110
-do not. The threshold agreed at an edge reaches the fault unit only in the next cycle,
-which can be slot 0 itself, so the record of that frame cannot show a compare with it.
+Both windows are compared with the threshold in force in the current frame, not with the
+one in force when the counts were gathered. The health word of frame ``n`` shows the
+accusations of its slot 0, after the edge has ended a window and brought in the
+settings of frame ``n``. Errors are counted under every threshold, 0 included. A new
+``THRESHOLD`` agreed for frame ``n`` therefore applies to the window that ended at the edge
+before ``n`` as well, and a new ``WINDOW`` moves the next window end and clears no count.
+For example, with a window of two frames, 4 errors in frames 106 and 107 and a threshold
+changed from 0 to 3 for frame 108, the health words of frames 108 and 109 accuse.
 
 Restart
 -------

@@ -34,6 +34,7 @@ module ldr_fault_cap
 
     // CONFIGURATION
     input logic [ErrCountW-1:0] accuse_threshold_i,
+    input logic [ErrCountW-1:0] accuse_threshold_next_i,  // in force from the coming edge
     input logic [          3:0] accuse_window_i,
     input logic                 scrub_en_i,
     input logic [          1:0] scrub_period_i,
@@ -43,8 +44,8 @@ module ldr_fault_cap
     input logic pass_start_i,  // rebuild pass starts
 
     // OUTPUTS
-    output logic [   PayloadW-1:0] report_o,    // slice of the next frame, taken at the edge
-    output logic [NumChannels-1:0] accuse_o,    // decided at the edge
+    output logic [   PayloadW-1:0] report_o,    // slice of the next frame, registered
+    output logic [NumChannels-1:0] accuse_o,    // registered for the next slot 0
     output logic                   req_valid_o  // request seen ReqToRes active cycles ago
 );
 
@@ -304,13 +305,16 @@ module ldr_fault_cap
   end
 
   // REPORT SLICE
-  // The slice of the next frame is taken at the edge from the next state, so the record
-  // built in slot 0 reads a register and the edge cycle's counts and clear are in it.
+  // The record is built in slot 0 from registers, so the slice of the next frame is loaded
+  // from the next state at the edge and in every slack cycle after it. Slot 0 then sees the
+  // same counts as a direct read would.
   logic [ReportSlices-1:0][PayloadW-1:0] slices;
   logic [    PayloadW-1:0]               report_q;
   logic [   FrameNumW-1:0]               next_frame;
+  logic                                  snap;
 
   assign next_frame = frame_i + 1'b1;
+  assign snap = edge_load_i | ~active_i;
   assign slices = {
     scrub_passes_d,
     pass_uncorr_d,
@@ -341,7 +345,7 @@ module ldr_fault_cap
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       report_q <= '0;
-    end else if (edge_load_i) begin
+    end else if (snap) begin
       report_q <= slices[next_frame[ReportIndexW-1:0]];
     end
   end
@@ -349,11 +353,11 @@ module ldr_fault_cap
   assign report_o = report_q;
 
   // ACCUSATION WINDOWS
-  // Channel d is reached over link (d - channel_id_i - 1) mod 4. Both window counts are kept.
-  // Accusations are decided at the edge from the counts after it, the edge cycle's errors
-  // closing its window, and from the threshold of the frame that ends there. The threshold
-  // agreed at that edge arrives only in the next cycle, which can be slot 0 itself, so a
-  // compare with it would lie between the threshold and the record in one cycle.
+  // Channel d is reached over link (d - channel_id_i - 1) mod 4. Both window counts are kept
+  // and compared with the threshold of the next frame, so a threshold that changes at an edge
+  // applies at once to the window that has just ended. The edge cycle's own errors close its
+  // window. The compare is registered like the report slice. At the edge the threshold comes
+  // from the voted value, because the agreed one changes only with the edge.
   count_t [NumChannels-1:0] window_q;
   count_t [NumChannels-1:0] window_prev_q;
   count_t [NumChannels-1:0] window_d;
@@ -361,6 +365,7 @@ module ldr_fault_cap
   logic   [NumChannels-1:0] reached;
   logic   [NumChannels-1:0] accuse_q;
   logic                     window_end;
+  count_t                   threshold;
 
   logic   [NumChannels-1:0] link_crc;
   logic   [NumChannels-1:0] link_missing;
@@ -369,6 +374,7 @@ module ldr_fault_cap
   assign link_crc = {1'b0, crc_error_i};
   assign link_missing = {1'b0, missing_i};
   assign link_lost = {1'b0, lost_i};
+  assign threshold = edge_load_i ? accuse_threshold_next_i : accuse_threshold_i;
   assign window_end = edge_load_i & ((next_frame & ~({FrameNumW{1'b1}} << accuse_window_i)) == '0);
 
   for (genvar d = 0; d < NumChannels; d++) begin : g_window
@@ -381,8 +387,8 @@ module ldr_fault_cap
         + 3'(link_lost[link]);
     assign window_d[d] = window_end ? '0 : sat_add(window_q[d], step);
     assign window_prev_d[d] = window_end ? sat_add(window_q[d], step) : window_prev_q[d];
-    assign reached[d] = (ChanW'(d) != channel_id_i) && accuse_threshold_i != '0
-        && (window_d[d] >= accuse_threshold_i || window_prev_d[d] >= accuse_threshold_i);
+    assign reached[d] = (ChanW'(d) != channel_id_i) && threshold != '0
+        && (window_d[d] >= threshold || window_prev_d[d] >= threshold);
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -398,7 +404,7 @@ module ldr_fault_cap
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       accuse_q <= '0;
-    end else if (edge_load_i) begin
+    end else if (snap) begin
       accuse_q <= reached;
     end
   end

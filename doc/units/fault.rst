@@ -216,19 +216,23 @@ Health word and command
 ``locked``, ``started``, ``adopted``, ``rebuild_active``, ``rebuild_target``,
 ``rebuild_error`` (``rebuild.error``), ``rebuild_lost`` (``rebuild.lost``),
 ``cluster_hold``, ``rebuild_progress`` and the ``wb_lost`` nibble. Bits 6..5 are zero.
-Every field comes from a register. ``accuse``, ``rebuild_error``, ``rebuild_lost``, the
-nibble and ``own.report`` are loaded at the edge for the next frame, because the record
-is built in slot 0, which can follow the edge directly, and no input may reach it through
-logic in that cycle (the unit layout gives each port 40% of the period).
+Every field comes from a register, because the record is built in slot 0, which can
+follow the edge directly, and no input may reach it through logic in that cycle (the unit
+layout gives each port 40% of the period). ``rebuild_error``, ``rebuild_lost`` and the
+nibble are loaded at the edge for the next frame. The rebuild flags are those of the last
+slot, so a change that the scrubber makes in the last slot shows one frame later. The
+scrubber does not expose its next state, so this lag stays. ``accuse`` and ``own.report``
+are loaded at the edge and in every slack cycle after it from the next state, so slot 0
+shows exactly what a direct read of the counters would.
 ``own.command`` is the local word while it is busy and zero otherwise, with the
 command watchdog in its reserved bits.
 
 The lost write-back counter adds ``rebuild.wb_lost`` (0 to 4 a cycle) and saturates at
 16 bits. It is sampled at the edge before every frame ``n`` with ``n mod 4 = 0``, and
 nibble ``n mod 4`` of the sample, selected at the edge before ``n``, goes into the health
-word of frame ``n``. The sample
-takes the count of the edge cycle itself, so no loss falls between two samples. A clear
-or restart edge clears the counter and the sample, and a sample at such an edge is zero.
+word of frame ``n``. The sample takes the count of the edge cycle itself, so no loss falls
+between two samples. A clear or restart edge clears the counter and the sample, and a
+sample at such an edge is zero.
 
 Local counters and report
 -------------------------
@@ -248,10 +252,9 @@ uncorrectable and is captured as such. A word with corrected codewords and none
 uncorrectable is captured as corrected. The clear command and the restart clear all
 counters and captures at their edge.
 
-``own.report`` is slice ``n mod 16`` in frame ``n``, taken at the edge before ``n`` from
-the next state of the counters, so the counts and a clear of the edge cycle are in it and
-a link error in a slack cycle shows one frame later. Slice 15 holds the uncorrectable words
-read by the rebuild requester since the last pass start, and the completed scrub passes.
+``own.report`` is slice ``n mod 16`` in frame ``n`` with the counts up to the cycle before
+its slot 0. Slice 15 holds the uncorrectable words read by the rebuild requester since the
+last pass start, and the completed scrub passes.
 A scrub pass completes at the edge of a frame ``n`` read by the scrubber (``scrub_en``
 and ``n mod 2**p = 0``) when the low ``WordsLog2 - 6`` bits of ``n >> p`` are all ones,
 since that frame reads the top 64 words.
@@ -262,13 +265,13 @@ number that is a multiple of ``2**accuse_window``. A channel accuses ``d`` while
 of the current or the previous window reached ``accuse_threshold``. A threshold of zero
 accuses nobody. A channel never accuses itself by count.
 
-Both window counts are kept, not a flag of the previous one. At every edge both next
-counts are compared with the threshold of that cycle, the last slot of the ending frame,
-and the result is registered as ``accuse`` for the next frame. The count of the edge cycle
-itself goes into the window that ends there. A threshold agreed at an edge reaches the
-unit one cycle later and is first compared at the following edge, so it shows in the
-record one frame after it comes into force. Comparing it in slot 0 instead would put the
-compare between the threshold port and the health port in one cycle.
+Both window counts are kept, not a flag of the previous one, and ``accuse`` is a compare of
+the counts with the agreed threshold of the next frame. A threshold that changes at an edge
+therefore applies at once to the window that has just ended, and the record sampled at
+slot 0 already shows it. The count of the edge cycle itself goes into the window that ends
+there. In the last slot the agreed threshold is still the old one, so the compare there
+takes ``regcfg.accuse_threshold_next``, the value voted into the registers for the next
+frame. In slack cycles it takes ``regcfg.accuse_threshold``, which has changed by then.
 
 Assertions
 ----------
@@ -312,7 +315,7 @@ exclude, a majority include after the command watchdog, a majority clear, an exp
 command, exclusion of a liar whose mask differs, a liar's command that does not count
 once excluded, a liar shown unadopted that is left out of ``E``, a rebuild that reads an
 uncorrectable word and one that includes, counts gathered under threshold 0 that accuse
-after a threshold raised in the frame after their window end, one accuser and then two, a late join after a
+after a threshold raised at a window end, one accuser and then two, a late join after a
 core reset with the restart that releases it, a channel whose frame clock stops, a channel
 that stops during a majority exclude, adopts two frames later with the peers' count and
 executes the exclude at the same edge as they do, a liar that shows ``locked`` and not

@@ -37,6 +37,7 @@ module ldr_fault_wrap
     input logic                      scrub_en_i,
     input logic      [          1:0] scrub_period_i,
     input logic      [ErrCountW-1:0] accuse_threshold_i,
+    input logic      [ErrCountW-1:0] accuse_threshold_next_i,
     input logic      [          3:0] accuse_window_i,
     input logic      [          7:0] cmd_watchdog_i,
     input logic      [          7:0] start_watchdog_i,
@@ -143,6 +144,7 @@ module ldr_fault_wrap
   assign regcfg.rebuild_rate = '0;
   assign regcfg.narrow_band = 1'b0;
   assign regcfg.accuse_threshold = accuse_threshold_i;
+  assign regcfg.accuse_threshold_next = accuse_threshold_next_i;
   assign regcfg.accuse_window = accuse_window_i;
   assign regcfg.cmd_watchdog = cmd_watchdog_i;
   assign regcfg.start_watchdog = start_watchdog_i;

@@ -41,7 +41,8 @@ module tb_fault;
   record_t [NumChannels-1:0] agree_rec;
   logic scrub_en;
   logic [1:0] scrub_period;
-  logic [ErrCountW-1:0] accuse_threshold;
+  logic [ErrCountW-1:0] accuse_threshold;  // agreed for the next frame
+  logic [ErrCountW-1:0] threshold_agreed;  // in force, taken at the edge
   logic [3:0] accuse_window;
   logic [7:0] cmd_watchdog;
   logic [7:0] start_watchdog;
@@ -131,7 +132,8 @@ module tb_fault;
     assign regcfg.scrub_period = scrub_period;
     assign regcfg.rebuild_rate = 4'd1;
     assign regcfg.narrow_band = 1'b0;
-    assign regcfg.accuse_threshold = accuse_threshold;
+    assign regcfg.accuse_threshold = threshold_agreed;
+    assign regcfg.accuse_threshold_next = accuse_threshold;
     assign regcfg.accuse_window = accuse_window;
     assign regcfg.cmd_watchdog = cmd_watchdog;
     assign regcfg.start_watchdog = start_watchdog;
@@ -238,9 +240,7 @@ module tb_fault;
     logic [15:0] wb_sent;  // count sampled for the nibbles of the current group
     int window[NumChannels];
     int window_prev[NumChannels];
-    // taken at the edge for the record of the next frame
-    bit [3:0] accuse;
-    logic [31:0] report;
+    // rebuild status taken at the edge for the record of the next frame
     bit rb_error;
     bit rb_lost;
   } local_t;
@@ -595,20 +595,18 @@ module tb_fault;
       lm[i].window[d] = 0;
       lm[i].window_prev[d] = 0;
     end
-    lm[i].accuse = '0;
-    lm[i].report = '0;
     lm[i].rb_error = 0;
     lm[i].rb_lost = 0;
     for (int k = 0; k < ReqToRes; k++) req_line[i][k] = '{valid: 0, requester: 0, group: 0, addr: 0};
   endtask
 
-  // Both windows are compared with the threshold in force in the last slot.
+  // Both windows are compared with the threshold in force now.
   function automatic bit [3:0] count_accuse(int i);
     bit [3:0] accuse;
     accuse = '0;
     for (int d = 0; d < NumChannels; d++) begin
-      if (d != i && accuse_threshold != 0 && (lm[i].window[d] >= int'(accuse_threshold)
-          || lm[i].window_prev[d] >= int'(accuse_threshold)))
+      if (d != i && threshold_agreed != 0 && (lm[i].window[d] >= int'(threshold_agreed)
+          || lm[i].window_prev[d] >= int'(threshold_agreed)))
         accuse[d] = 1;
     end
     return accuse;
@@ -782,16 +780,18 @@ module tb_fault;
       if (h.wb_lost !== lm[i].wb_sent[4*(int'(t_frame)%4)+:4])
         fail($sformatf("ch%0d lost write-back nibble %h of %h", i, h.wb_lost, lm[i].wb_sent));
       if (h.wb_lost != 0) cov_wb_nibbles++;
-      if (h.accuse !== (lm[i].accuse | m[i].mask_accuse))
+      if (h.accuse !== (count_accuse(i) | m[i].mask_accuse))
         fail($sformatf(
-             "ch%0d accuse %b model %b | %b", i, h.accuse, lm[i].accuse, m[i].mask_accuse));
-      if (o_report[i] !== lm[i].report)
+             "ch%0d accuse %b model %b | %b", i, h.accuse, count_accuse(i), m[i].mask_accuse));
+      if (o_report[i] !== model_slice(i, int'(t_frame) % ReportSlices))
         fail($sformatf(
              "ch%0d report slice %0d %h model %h",
              i,
              int'(t_frame) % ReportSlices,
              o_report[i],
-             lm[i].report
+             model_slice(
+                 i, int'(t_frame) % ReportSlices
+             )
              ));
       cov_reports++;
     end
@@ -858,8 +858,6 @@ module tb_fault;
         if (live && t_edge && m[i].events[5]) lm[i].pass_uncorr = 0;
         if (run && edge_load && int'(t_frame) % 4 == 3) lm[i].wb_sent = 16'(lm[i].wb_lost);
         if (run && edge_load) begin
-          lm[i].accuse = count_accuse(i);
-          lm[i].report = model_slice(i, (int'(t_frame) + 1) % ReportSlices);
           lm[i].rb_error = rb_error[i];
           lm[i].rb_lost = rb_lost[i];
         end
@@ -893,6 +891,7 @@ module tb_fault;
     if (t_active && t_slot == SlotW'(CmdDeliverySlot - 1)) begin
       for (int c = 0; c < NumChannels; c++) agree_rec[c] <= frame_rec[c];
     end
+    if (edge_load) threshold_agreed <= accuse_threshold;
 
     drive_next();
   end
@@ -1062,6 +1061,7 @@ module tb_fault;
     scrub_en = 1;
     scrub_period = 0;
     accuse_threshold = 16'd400;
+    threshold_agreed = 16'd400;
     accuse_window = 4'd2;
     cmd_watchdog = 8'd3;
     start_watchdog = 8'd2;
@@ -1176,8 +1176,8 @@ module tb_fault;
     expect_all('1, "inclusion after a clean pass", 1, 4'b0000);
 
     // threshold raised at a window end
-    // Counts gathered under threshold 0 accuse nobody, and a threshold raised in the frame
-    // after a window end applies to that window at the next edge.
+    // Counts gathered under threshold 0 accuse nobody, and the new threshold applies to the
+    // window that has just ended.
     accuse_threshold = 16'd0;
     accuse_window = 4'd1;
     named_bias[0] = 2;

@@ -72,6 +72,7 @@ module tb_fault_pair;
       .scrub_en_i        (scrub_en),
       .scrub_period_i    (scrub_period),
       .accuse_threshold_i(accuse_threshold),
+      .accuse_threshold_next_i(accuse_threshold),
       .accuse_window_i   (accuse_window),
       .cmd_watchdog_i    (cmd_watchdog),
       .start_watchdog_i  (start_watchdog),
