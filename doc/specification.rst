@@ -685,9 +685,11 @@ itself and of the fault state.
      - ``wb_lost``
      - nibble ``n mod 4`` of the lost write-back count, in frame ``n``
 
-Bits 6..5 are zero. The report slice (record word 7) of frame ``n`` is slice
-``n mod 16`` of this channel's local counters and captures, so the whole report
-travels once every 16 frames. Counters are 16 bits and saturate. Link CRC errors,
+Bits 6..5 are zero. ``rebuild_error`` and ``rebuild_lost`` in the health word of frame
+``n`` are the values seen in the last slot of frame ``n - 1``, so a change of the rebuild
+status made in that slot shows one frame later. The report slice (record word 7) of
+frame ``n`` is slice ``n mod 16`` of this channel's local counters and captures, so the
+whole report travels once every 16 frames. Counters are 16 bits and saturate. Link CRC errors,
 missing flits and lost exchange copies are counted only while the channel is adopted,
 so the start-up of the links accuses nobody.
 

@@ -499,36 +499,37 @@ module ldr_fault
   ldr_fault_cap #(
       .WordsLog2(WordsLog2)
   ) u_cap (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .channel_id_i      (channel_id_i),
-      .init_busy_i       (init_busy_i),
-      .active_i          (tbase.active),
-      .edge_load_i       (edge_load),
-      .frame_i           (tbase.frame),
-      .proc_rd_valid_i   (proc_mon.rd_valid),
-      .proc_rd_addr_i    (proc_mon.rd_addr[WordsLog2-1:0]),
-      .proc_rd_group_i   (proc_mon.rd_group),
-      .scrub_rd_valid_i  (scrub_mon.rd_valid),
-      .scrub_rd_addr_i   (scrub_mon.rd_addr[WordsLog2-1:0]),
-      .rebuild_rd_valid_i(rebuild_mon.rd_valid),
-      .rebuild_rd_addr_i (rebuild_mon.rd_addr[WordsLog2-1:0]),
-      .res_valid_i       (res.valid),
-      .res_status_i      (res.status),
-      .res_bad_chan_i    (res.bad_chan),
-      .res_syndrome_i    (res.syndrome),
-      .crc_error_i       (link_errors & {NumLinks{pol_q.adopted}}),
-      .missing_i         (link_missing & {NumLinks{pol_q.adopted}}),
-      .lost_i            (agree.lost & {NumLinks{pol_q.adopted}}),
-      .accuse_threshold_i(regcfg.accuse_threshold),
-      .accuse_window_i   (regcfg.accuse_window),
-      .scrub_en_i        (regcfg.scrub_en),
-      .scrub_period_i    (regcfg.scrub_period),
-      .clear_i           (edge_load & pol_next_q.clear),
-      .pass_start_i      (rebuild.start),
-      .report_o          (own.report),
-      .accuse_o          (count_accuse),
-      .req_valid_o       (res_expected)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .channel_id_i           (channel_id_i),
+      .init_busy_i            (init_busy_i),
+      .active_i               (tbase.active),
+      .edge_load_i            (edge_load),
+      .frame_i                (tbase.frame),
+      .proc_rd_valid_i        (proc_mon.rd_valid),
+      .proc_rd_addr_i         (proc_mon.rd_addr[WordsLog2-1:0]),
+      .proc_rd_group_i        (proc_mon.rd_group),
+      .scrub_rd_valid_i       (scrub_mon.rd_valid),
+      .scrub_rd_addr_i        (scrub_mon.rd_addr[WordsLog2-1:0]),
+      .rebuild_rd_valid_i     (rebuild_mon.rd_valid),
+      .rebuild_rd_addr_i      (rebuild_mon.rd_addr[WordsLog2-1:0]),
+      .res_valid_i            (res.valid),
+      .res_status_i           (res.status),
+      .res_bad_chan_i         (res.bad_chan),
+      .res_syndrome_i         (res.syndrome),
+      .crc_error_i            (link_errors & {NumLinks{pol_q.adopted}}),
+      .missing_i              (link_missing & {NumLinks{pol_q.adopted}}),
+      .lost_i                 (agree.lost & {NumLinks{pol_q.adopted}}),
+      .accuse_threshold_i     (regcfg.accuse_threshold),
+      .accuse_threshold_next_i(regcfg.accuse_threshold_next),
+      .accuse_window_i        (regcfg.accuse_window),
+      .scrub_en_i             (regcfg.scrub_en),
+      .scrub_period_i         (regcfg.scrub_period),
+      .clear_i                (edge_load & pol_next_q.clear),
+      .pass_start_i           (rebuild.start),
+      .report_o               (own.report),
+      .accuse_o               (count_accuse),
+      .req_valid_o            (res_expected)
   );
 
   // LOST WRITE-BACKS
@@ -541,6 +542,7 @@ module ldr_fault
   logic [ErrCountW-1:0] wb_lost_d;
   logic [  ErrCountW:0] wb_lost_sum;
   logic [ErrCountW-1:0] wb_sent_q;
+  logic [ErrCountW-1:0] wb_sent_d;
   logic                 wb_clear;
   logic                 wb_sample;
 
@@ -558,15 +560,42 @@ module ldr_fault
     end
   end
 
+  always_comb begin
+    wb_sent_d = wb_sent_q;
+    if (wb_sample || wb_clear) begin
+      wb_sent_d = wb_sample ? wb_lost_d : '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       wb_lost_q <= '0;
       wb_sent_q <= '0;
     end else begin
       wb_lost_q <= wb_lost_d;
-      if (wb_sample || wb_clear) begin
-        wb_sent_q <= wb_sample ? wb_lost_d : '0;
-      end
+      wb_sent_q <= wb_sent_d;
+    end
+  end
+
+  // LOCAL FIELDS OF THE HEALTH WORD
+  // The rebuild status and the nibble of the next frame are taken at the edge, so no input
+  // reaches the record built in slot 0 through logic.
+  logic [NibbleIndexW-1:0] next_nibble;
+  logic [WbLostNibbleW-1:0] wb_nibble_q;
+  logic rb_error_q;
+  logic rb_lost_q;
+
+  assign next_nibble = tbase.frame[NibbleIndexW-1:0] + 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wb_nibble_q <= '0;
+      rb_error_q  <= 1'b0;
+      rb_lost_q   <= 1'b0;
+    end else if (edge_load) begin
+      wb_nibble_q <= wb_sent_d[WbLostNibbleW*next_nibble+:WbLostNibbleW];
+      rb_error_q  <= rebuild.error;
+      rb_lost_q   <= rebuild.lost;
     end
   end
 
@@ -574,7 +603,7 @@ module ldr_fault
   always_comb begin
     own.health = '0;
     own.health.exclude = pol_q.exclude;
-    own.health.rebuild_lost = rebuild.lost;
+    own.health.rebuild_lost = rb_lost_q;
     own.health.erasure = |pol_q.exclude;
     own.health.accuse = count_accuse | mask_accuse_q;
     own.health.locked = settled_q;
@@ -582,10 +611,10 @@ module ldr_fault
     own.health.adopted = pol_q.adopted;
     own.health.rebuild_active = pol_q.rb_active;
     own.health.rebuild_target = pol_q.rb_target;
-    own.health.rebuild_error = rebuild.error;
+    own.health.rebuild_error = rb_error_q;
     own.health.cluster_hold = pol_q.hold;
     own.health.rebuild_progress = progress_q;
-    own.health.wb_lost = wb_sent_q[WbLostNibbleW*tbase.frame[NibbleIndexW-1:0]+:WbLostNibbleW];
+    own.health.wb_lost = wb_nibble_q;
   end
 
   always_comb begin

@@ -216,14 +216,23 @@ Health word and command
 ``locked``, ``started``, ``adopted``, ``rebuild_active``, ``rebuild_target``,
 ``rebuild_error`` (``rebuild.error``), ``rebuild_lost`` (``rebuild.lost``),
 ``cluster_hold``, ``rebuild_progress`` and the ``wb_lost`` nibble. Bits 6..5 are zero.
+Every field comes from a register, because the record is built in slot 0, which can
+follow the edge directly, and no input may reach it through logic in that cycle (the unit
+layout gives each port 40% of the period). ``rebuild_error``, ``rebuild_lost`` and the
+nibble are loaded at the edge for the next frame. The rebuild flags are those of the last
+slot, so a change that the scrubber makes in the last slot shows one frame later. The
+scrubber does not expose its next state, so this lag stays. ``accuse`` and ``own.report``
+are loaded at the edge and in every slack cycle after it from the next state, so slot 0
+shows exactly what a direct read of the counters would.
 ``own.command`` is the local word while it is busy and zero otherwise, with the
 command watchdog in its reserved bits.
 
 The lost write-back counter adds ``rebuild.wb_lost`` (0 to 4 a cycle) and saturates at
 16 bits. It is sampled at the edge before every frame ``n`` with ``n mod 4 = 0``, and
-nibble ``n mod 4`` of the sample goes into the health word of frame ``n``. The sample
-takes the count of the edge cycle itself, so no loss falls between two samples. A clear
-or restart edge clears the counter and the sample, and a sample at such an edge is zero.
+nibble ``n mod 4`` of the sample, selected at the edge before ``n``, goes into the health
+word of frame ``n``. The sample takes the count of the edge cycle itself, so no loss falls
+between two samples. A clear or restart edge clears the counter and the sample, and a
+sample at such an edge is zero.
 
 Local counters and report
 -------------------------
@@ -243,8 +252,9 @@ uncorrectable and is captured as such. A word with corrected codewords and none
 uncorrectable is captured as corrected. The clear command and the restart clear all
 counters and captures at their edge.
 
-``own.report`` is slice ``tbase.frame mod 16``. Slice 15 holds the uncorrectable words
-read by the rebuild requester since the last pass start, and the completed scrub passes.
+``own.report`` is slice ``n mod 16`` in frame ``n`` with the counts up to the cycle before
+its slot 0. Slice 15 holds the uncorrectable words read by the rebuild requester since the
+last pass start, and the completed scrub passes.
 A scrub pass completes at the edge of a frame ``n`` read by the scrubber (``scrub_en``
 and ``n mod 2**p = 0``) when the low ``WordsLog2 - 6`` bits of ``n >> p`` are all ones,
 since that frame reads the top 64 words.
@@ -256,10 +266,12 @@ of the current or the previous window reached ``accuse_threshold``. A threshold 
 accuses nobody. A channel never accuses itself by count.
 
 Both window counts are kept, not a flag of the previous one, and ``accuse`` is a compare of
-the registered counts with the agreed threshold of the current cycle. A threshold that
-changes at an edge therefore applies at once to the window that has just ended, and the
-record sampled at slot 0 already shows it. The count of the edge cycle itself goes into
-the window that ends there.
+the counts with the agreed threshold of the next frame. A threshold that changes at an edge
+therefore applies at once to the window that has just ended, and the record sampled at
+slot 0 already shows it. The count of the edge cycle itself goes into the window that ends
+there. In the last slot the agreed threshold is still the old one, so the compare there
+takes ``regcfg.accuse_threshold_next``, the value voted into the registers for the next
+frame. In slack cycles it takes ``regcfg.accuse_threshold``, which has changed by then.
 
 Assertions
 ----------

@@ -41,7 +41,8 @@ module tb_fault;
   record_t [NumChannels-1:0] agree_rec;
   logic scrub_en;
   logic [1:0] scrub_period;
-  logic [ErrCountW-1:0] accuse_threshold;
+  logic [ErrCountW-1:0] accuse_threshold;  // agreed for the next frame
+  logic [ErrCountW-1:0] threshold_agreed;  // in force, taken at the edge
   logic [3:0] accuse_window;
   logic [7:0] cmd_watchdog;
   logic [7:0] start_watchdog;
@@ -131,7 +132,8 @@ module tb_fault;
     assign regcfg.scrub_period = scrub_period;
     assign regcfg.rebuild_rate = 4'd1;
     assign regcfg.narrow_band = 1'b0;
-    assign regcfg.accuse_threshold = accuse_threshold;
+    assign regcfg.accuse_threshold = threshold_agreed;
+    assign regcfg.accuse_threshold_next = accuse_threshold;
     assign regcfg.accuse_window = accuse_window;
     assign regcfg.cmd_watchdog = cmd_watchdog;
     assign regcfg.start_watchdog = start_watchdog;
@@ -238,6 +240,9 @@ module tb_fault;
     logic [15:0] wb_sent;  // count sampled for the nibbles of the current group
     int window[NumChannels];
     int window_prev[NumChannels];
+    // rebuild status taken at the edge for the record of the next frame
+    bit rb_error;
+    bit rb_lost;
   } local_t;
 
   typedef struct {
@@ -590,6 +595,8 @@ module tb_fault;
       lm[i].window[d] = 0;
       lm[i].window_prev[d] = 0;
     end
+    lm[i].rb_error = 0;
+    lm[i].rb_lost = 0;
     for (int k = 0; k < ReqToRes; k++) req_line[i][k] = '{valid: 0, requester: 0, group: 0, addr: 0};
   endtask
 
@@ -598,8 +605,8 @@ module tb_fault;
     bit [3:0] accuse;
     accuse = '0;
     for (int d = 0; d < NumChannels; d++) begin
-      if (d != i && accuse_threshold != 0 && (lm[i].window[d] >= int'(accuse_threshold)
-          || lm[i].window_prev[d] >= int'(accuse_threshold)))
+      if (d != i && threshold_agreed != 0 && (lm[i].window[d] >= int'(threshold_agreed)
+          || lm[i].window_prev[d] >= int'(threshold_agreed)))
         accuse[d] = 1;
     end
     return accuse;
@@ -767,8 +774,8 @@ module tb_fault;
       if (h.exclude !== m[i].exclude || h.erasure !== (|m[i].exclude) || h.started !== m[i].started
           || h.adopted !== m[i].adopted || h.cluster_hold !== m[i].hold
           || h.rebuild_active !== m[i].rb_active || h.locked !== settled[i]
-          || h.rebuild_error !== rb_error[i] || h.rebuild_progress !== 8'(m[i].progress)
-          || h.rebuild_lost !== rb_lost[i] || h.spare_mode !== '0)
+          || h.rebuild_error !== lm[i].rb_error || h.rebuild_progress !== 8'(m[i].progress)
+          || h.rebuild_lost !== lm[i].rb_lost || h.spare_mode !== '0)
         fail($sformatf("ch%0d health word %h", i, h));
       if (h.wb_lost !== lm[i].wb_sent[4*(int'(t_frame)%4)+:4])
         fail($sformatf("ch%0d lost write-back nibble %h of %h", i, h.wb_lost, lm[i].wb_sent));
@@ -850,6 +857,10 @@ module tb_fault;
         end
         if (live && t_edge && m[i].events[5]) lm[i].pass_uncorr = 0;
         if (run && edge_load && int'(t_frame) % 4 == 3) lm[i].wb_sent = 16'(lm[i].wb_lost);
+        if (run && edge_load) begin
+          lm[i].rb_error = rb_error[i];
+          lm[i].rb_lost = rb_lost[i];
+        end
       end
     end
 
@@ -880,6 +891,7 @@ module tb_fault;
     if (t_active && t_slot == SlotW'(CmdDeliverySlot - 1)) begin
       for (int c = 0; c < NumChannels; c++) agree_rec[c] <= frame_rec[c];
     end
+    if (edge_load) threshold_agreed <= accuse_threshold;
 
     drive_next();
   end
@@ -1049,6 +1061,7 @@ module tb_fault;
     scrub_en = 1;
     scrub_period = 0;
     accuse_threshold = 16'd400;
+    threshold_agreed = 16'd400;
     accuse_window = 4'd2;
     cmd_watchdog = 8'd3;
     start_watchdog = 8'd2;
