@@ -7,7 +7,7 @@ plan step by step and held. The plan was then fixed as shown. Cases 17 to 27 and
 were found later, in the landed RTL and at integration, and were fixed the same way.
 Cases 28 and 30 to 32 come from a review of the plans for processing groups, the frame
 clock at every link phase and a late joiner's configuration, made before that work
-started.
+started. Case 33 comes from a review of the half-cycle frame clock and its skew model.
 
 .. list-table::
    :header-rows: 1
@@ -322,6 +322,26 @@ started.
        cuts at the lookup, through the share stamp.
      - formal-arb ``a_push_hazard``; test-arb, which checks every blocked table entry;
        the top-level groups tests
+   * - 33
+     - Every link phase near half a cycle past a step of ``LINK_COMP``, one two-faced
+       channel. Channels a and b are close and c is behind. The faulty channel shows the
+       lower of a and b a code of +3, which that channel reads as a neighbour more than a
+       cycle ahead although it is half a cycle ahead, so it steps past it. The two
+       overtake each other in turn and c falls behind. The skew model passes 6.4 cycles
+       after 56 frames, past the skew that the release point covers, so shares are erased
+       on two links and reads fail.
+     - critical
+     - The dead band becomes an agreed setting. The wide band, the reset value, steps
+       ahead only at +4 and back at -2, so a channel never passes the channel it read at
+       any phase, and the spread is proved within 4 cycles at every phase, or 5 cycles
+       after a lost marker. The narrow band keeps +3 and -2 and is proved within 3 cycles
+       on links within 6/64 cycle of a step. The release point moves to D = 23 and the
+       read latency to 32, which covers 5 cycles plus a frame of drift.
+     - formal-frame ``wide_*`` and ``narrow_*`` tasks, with ``narrow_twofaced_limit``
+       finding the fault; test-frame overtaking runs of both bands near half a cycle,
+       with lost markers; ``frame-overtake-old`` (outside CI) reaching 8.80 cycles on the
+       old rule; test-link release margin at 5.82 cycles; test-top
+       ``top_review_skew_overtake``
 
 During a rebuild one channel is erased, so a further arbitrary fault is detected but
 cannot always be masked. This is outside the single-fault hypothesis, and the design
