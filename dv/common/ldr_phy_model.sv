@@ -90,8 +90,18 @@ module ldr_phy_model
   endtask
 
   // RECOVERED CLOCK
+  // The simulator may take the right-hand side of a delayed nonblocking assignment when the
+  // delay ends, and a delay of more than half a period would then show the level of the
+  // next tx edge. Such an edge is therefore scheduled from that next edge, as its opposite
+  // level.
+  realtime last_edge = -1.0;
+
   always @(tx_clk_i) begin
-    rx_clk_o <= #(phase) tx_clk_i;
+    realtime half;
+    half = last_edge < 0.0 ? 0.0 : $realtime - last_edge;
+    last_edge = $realtime;
+    if (half == 0.0 || phase < half) rx_clk_o <= #(phase) tx_clk_i;
+    else rx_clk_o <= #(phase - half) !tx_clk_i;
   end
 
   // SERIAL STREAM
