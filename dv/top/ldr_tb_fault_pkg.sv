@@ -290,6 +290,7 @@ package ldr_tb_fault_pkg;
   localparam logic [ApbAddrW-1:0] RegAccuse = 12'h04c;
   localparam logic [ApbAddrW-1:0] RegWatchdog = 12'h050;
   localparam logic [ApbAddrW-1:0] RegIrqSourceEnable = 12'h054;
+  localparam logic [ApbAddrW-1:0] RegFrameBand = 12'h058;
   localparam logic [ApbAddrW-1:0] RegCmd = 12'h080;
   localparam logic [ApbAddrW-1:0] RegCmdStatus = 12'h084;
   localparam logic [ApbAddrW-1:0] RegIrqStatus = 12'h0c0;
@@ -327,6 +328,10 @@ package ldr_tb_fault_pkg;
     logic [31:0] mask;  // implemented bits
   } reg_desc_t;
 
+  // FRAME_BAND is mapped once the register file decodes it. Until then 0x058 must answer
+  // PSLVERR like any other unmapped offset.
+  localparam bit FrameBandMapped = 1'b0;
+
   function automatic void reg_map(output reg_desc_t map[$]);
     map = {};
     map.push_back('{"ID", RegId, 1, AccessRo, 32'h4c44_5243, 32'hffff_ffff});
@@ -338,6 +343,7 @@ package ldr_tb_fault_pkg;
     map.push_back('{"ACCUSE", RegAccuse, 1, AccessRw, 32'h0004_0010, 32'h000f_ffff});
     map.push_back('{"WATCHDOG", RegWatchdog, 1, AccessRw, 32'h0000_0404, 32'h0000_ffff});
     map.push_back('{"IRQ_SOURCE_ENABLE", RegIrqSourceEnable, 1, AccessRw, 32'hffff_ffff, 32'hffff_ffff});
+    if (FrameBandMapped) map.push_back('{"FRAME_BAND", RegFrameBand, 1, AccessRw, 32'h0000_0000, 32'h0000_0001});
     map.push_back('{"CMD", RegCmd, 1, AccessRw, 32'h0000_0000, 32'h0000_ff3f});
     map.push_back('{"CMD_STATUS", RegCmdStatus, 1, AccessLive, 32'h0, 32'h0000_ff03});
     map.push_back('{"IRQ_STATUS", RegIrqStatus, 1, AccessW1c, 32'h0000_0000, 32'h0000_1fff});

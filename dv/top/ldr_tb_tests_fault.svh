@@ -1232,8 +1232,9 @@ endtask
 task automatic test_regs_slverr();
   logic [ApbAddrW-1:0] bad_addresses[$];
   fault_read_all("before refused accesses");
-  bad_addresses = '{12'h00c, 12'h03c, 12'h058, 12'h07c, 12'h088, 12'h0cc, 12'h10c, 12'h130, 12'h150, 12'h500,
+  bad_addresses = '{12'h00c, 12'h03c, 12'h05c, 12'h07c, 12'h088, 12'h0cc, 12'h10c, 12'h130, 12'h150, 12'h500,
                     12'hffc, 12'h041, 12'h042, 12'h081, 12'h0c1, 12'h403};
+  if (!FrameBandMapped) bad_addresses.push_back(RegFrameBand);
   foreach (bad_addresses[i]) begin
     logic [31:0] data;
     bit slverr;

@@ -9,22 +9,14 @@ function automatic realtime review_marker_time(input int chan, input longint fra
   return -1.0;
 endfunction
 
-// Frame number of the channel's marker nearest to a time, or -1.
-function automatic longint review_frame_at(input int chan, input realtime t);
-  longint frame;
-  realtime best;
-  frame = -1;
-  best = 0.0;
-  foreach (mark_log[chan][i]) begin
-    realtime gap;
-    if (mark_log[chan][i].kind != CtrlMarker) continue;
-    gap = mark_log[chan][i].t > t ? mark_log[chan][i].t - t : t - mark_log[chan][i].t;
-    if (frame < 0 || gap < best) begin
-      frame = longint'(mark_log[chan][i].frame);
-      best = gap;
-    end
-  end
-  return frame;
+// Frame ended by the channel's frame edge nearest to now. It is taken from the testbench's
+// own count of the channel's active cycles, which names frame and slot in the cycle they
+// start. The last marker on the line would name the new frame only a cycle or two after
+// its edge, and a change seen in that gap would be given to the wrong frame.
+function automatic longint review_edge_frame(input int chan);
+  longint cc;
+  cc = axis_cc(chan);
+  return cc / SlotsPerFrame - (cc % SlotsPerFrame < SlotsPerFrame / 2 ? 1 : 0);
 endfunction
 
 // Largest edge spread of a set over the reference channel's frames launched between two
@@ -63,9 +55,9 @@ function automatic int review_queue_level(input int bank);
 endfunction
 
 // CLUSTER RESET TRANSITIONS
-// Frame of the first rise and the following fall of every channel's cluster reset, found
-// by polling each cycle until every channel of the set has fallen again, and the level of
-// a bank's write queue in channel 0 at the rise.
+// Frame whose edge brings the first rise and the following fall of every channel's cluster
+// reset, found by polling each cycle until every channel of the set has fallen again, and
+// the level of a bank's write queue in channel 0 at the rise.
 task automatic review_watch_restart(input bit [NumChannels-1:0] set, input int frames,
                                     output longint rise[NumChannels], output longint fall[NumChannels]);
   int level;
@@ -93,8 +85,8 @@ task automatic review_watch_queue(input bit [NumChannels-1:0] set, input int fra
     if (previous[0] !== 1'b1 && cluster_rst[0] === 1'b1 && level < 0) level = last_level;
     last_level = review_queue_level(bank);
     for (int c = 0; c < NumChannels; c++) begin
-      if (previous[c] !== 1'b1 && cluster_rst[c] === 1'b1 && rise[c] < 0) rise[c] = review_frame_at(c, $realtime);
-      if (previous[c] === 1'b1 && cluster_rst[c] === 1'b0 && fall[c] < 0) fall[c] = review_frame_at(c, $realtime);
+      if (previous[c] !== 1'b1 && cluster_rst[c] === 1'b1 && rise[c] < 0) rise[c] = review_edge_frame(c);
+      if (previous[c] === 1'b1 && cluster_rst[c] === 1'b0 && fall[c] < 0) fall[c] = review_edge_frame(c);
       previous[c] = cluster_rst[c];
       if (set[c] && fall[c] < 0) done = 1'b0;
     end
@@ -189,6 +181,9 @@ task automatic test_review_join_policy();
   fault_reg_write(RegWatchdog, {16'd0, 8'd6, 8'd5});
   fault_reg_write(RegScrub, 32'h0000_0021);
   fault_reg_write(RegRebuildRate, 32'd3);
+  // Until the register file maps FRAME_BAND, the model expects PSLVERR here and the records
+  // keep the wide band.
+  fault_reg_write(RegFrameBand, 32'd1);
   fault_wait_edges(3);
 
   // Late join
@@ -264,6 +259,10 @@ task automatic test_review_join_policy();
                        exclude));
       end
       if (c == joiner && !own.health.cluster_hold) fail($sformatf("frame %0d: joiner not held", f));
+      if (c != joiner && own.settings.narrow_band !== FrameBandMapped) begin
+        fail($sformatf("frame %0d: ch%0d record shows narrow band %0b, expected %0b", f, c, own.settings.narrow_band,
+                       FrameBandMapped));
+      end
     end
   end
   hit("accusation in the joiner's first frames");
