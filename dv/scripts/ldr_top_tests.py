@@ -197,12 +197,18 @@ def main():
             print(f"  throughput ({name}, {folder}): {100 * metrics['throughput']:.2f}% of active cycles "
                   f"over {metrics.get('throughput_frames', 0):.0f} frames, schedule allows "
                   f"{100 * metrics.get('throughput_schedule', 0):.2f}% (target 97% at frame 4096)")
-    spreads = [(r[0], r[4]["edge_spread"]) for r in results if "edge_spread" in r[4]]
+    # A test that names its own spread target is printed on its own line.
+    spreads = [(r[0], r[4]["edge_spread"]) for r in results if "edge_spread" in r[4] and
+               "edge_spread_target" not in r[4]]
     if spreads:
         worst = max(spreads, key=lambda s: s[1])
         print(f"  largest edge spread of fault-free channels: {worst[1]:.3f} cycles in {worst[0]} (target 3)")
     else:
         print("  edge spread: not measured")
+    for name, _, _, _, metrics, _ in results:
+        if "edge_spread" in metrics and "edge_spread_target" in metrics:
+            print(f"  edge spread ({name}): {metrics['edge_spread']:.3f} cycles "
+                  f"(target {metrics['edge_spread_target']:g})")
     for name, _, _, _, metrics, _ in results:
         if "frames_to_sync" in metrics:
             print(f"  frames to sync ({name}): {metrics['frames_to_sync']:.2f} (target 8)")

@@ -335,11 +335,12 @@ package ldr_tb_pkg;
   longint beats_checked = 0;
   longint b_checked = 0;
   int unsigned cover_hits[string];
+  int unsigned error_limit = 20;
 
   function automatic void fail(input string msg);
     errors++;
     $display("%t ERROR %s", $realtime, msg);
-    if (errors >= 20) $fatal(1, "too many errors");
+    if (errors >= error_limit) $fatal(1, "too many errors");
   endfunction
 
   function automatic void hit(input string name);

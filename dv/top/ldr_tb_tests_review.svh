@@ -673,10 +673,177 @@ task automatic test_review_skew(input bit two_faced, input bit worst_only);
   run_until_done();
 endtask
 
+// OVERTAKING AT LINK PHASES NEAR HALF A CYCLE PAST A STEP
+// Every recovered clock lags its sender by 0.95 to 0.99 cycle, which is 0.45 to 0.49 cycle
+// past the half-cycle step of the reset LINK_COMP, so a receiver reads a remote edge up to
+// a cycle late. Channels 0 and 1 run slow and half a cycle apart, channel 2 runs fast, and
+// channel 3 is two-faced. After four honest frames it times its marker to show channels 0
+// and 1 a late edge and channel 2 an early one. The lower of channels 0 and 1 then takes
+// the other's code as its median and steps past it, while channel 2 gets no help to follow
+// the pair. The same moves are also played with the recovered clocks 0.45 to 0.49 cycle
+// behind, and a third run has no faulty channel, with channel 3 running slow as well.
+localparam int OvertakeBad = 3;
+localparam int OvertakeBase = 6;  // cycles on every link of the two-faced channel
+localparam int OvertakeLate = 8;  // codes shown to channels 0 and 1
+localparam int OvertakeEarly = -8;  // codes shown to channel 2
+localparam int OvertakeSettle = 4;
+localparam int OvertakeFrames = 20;
+localparam real WideBandBound = 4.0;  // cycles
+
+// Latest marker of a channel with the given frame number, waiting up to two frames for it.
+task automatic review_wait_marker(input int chan, input longint frame, output realtime t);
+  int guard;
+  guard = 0;
+  t = review_marker_time(chan, frame);
+  while (t < 0.0) begin
+    cycles(16);
+    t = review_marker_time(chan, frame);
+    if (++guard > FrameCycles / 8) begin
+      fail($sformatf("ch%0d sent no marker of frame %0d", chan, frame));
+      return;
+    end
+  end
+endtask
+
+task automatic test_review_skew_overtake(input real lag_base, input bit two_faced);
+  real ppm[NumChannels] = '{-100.0, -100.0, 100.0, 100.0};
+  real lag[NumChannels][NumLinks];  // recovered clock behind the sender, cycles
+  bit [NumChannels-1:0] measured;
+  realtime start_delay;
+  realtime edge_time[NumChannels];
+  longint frame;
+  logic [31:0] value;
+  int late[NumChannels];
+  int lower;
+  int overtakes;
+  real settled;
+  real worst;
+  measured = two_faced ? 4'b0111 : 4'b1111;
+  set_lockstep(measured);
+  running[OvertakeBad] = 1'b1;
+  unchecked[OvertakeBad] = two_faced;
+  if (!two_faced) ppm[OvertakeBad] = -100.0;
+  late = '{default: OvertakeBase};
+  error_limit = 1000;
+  watchdog_limit = longint'(OvertakeSettle + OvertakeFrames + 40) * FrameCycles + 40000;
+
+  // Power-up with channels 0, 3 and 1 a quarter of a cycle apart
+  start_delay = real'(rng_range(0, 1041));
+  for (int ch = 0; ch < NumChannels; ch++) begin
+    realtime delay;
+    case (ch)
+      0: delay = start_delay;
+      1: delay = start_delay + NominalPeriod / 2.0;
+      OvertakeBad: delay = start_delay + NominalPeriod / 4.0;
+      default: delay = real'(rng_range(0, 2083));
+    endcase
+    clock_setup(ch, ppm[ch], delay);
+    core_rst_req[ch] = 1'b1;
+    for (int l = 0; l < NumLinks; l++) begin
+      rx_rst_req[ch][l] = 1'b1;
+      lag[ch][l] = lag_base + 0.01 * real'(rng_range(0, 4));
+      phy_relock(ch, l, int'(rng_range(0, FlitW - 1)));
+      phy_phase(ch, l, lag[ch][l] * NominalPeriod);
+    end
+  end
+  for (int ch = 0; ch < NumChannels; ch++) begin
+    $display("ch%0d %0.0f ppm, links to ch%0d ch%0d ch%0d lie %0.2f %0.2f %0.2f cycles past LINK_COMP", ch, ppm[ch],
+             peer_of(ch, 0), peer_of(ch, 1), peer_of(ch, 2), lag[ch][0], lag[ch][1], lag[ch][2]);
+  end
+  for (int ch = 0; ch < NumChannels; ch++) clock_start(ch);
+  cycles(24);
+  for (int ch = 0; ch < NumChannels; ch++) begin
+    for (int l = 0; l < NumLinks; l++) rx_rst_req[ch][l] = 1'b0;
+    core_rst_req[ch] = 1'b0;
+  end
+  wait_clusters();
+  fault_reg_write(RegAccuse, {12'd0, 4'd4, 16'd0});
+
+  // The two-faced channel's links get a base delay, which each receiver's LINK_COMP takes
+  // out from the same frame on, so that its marker can also be shown early
+  if (two_faced) begin
+    fault_wait_edges(1);
+    for (int r = 0; r < NumChannels; r++) begin
+      if (r == OvertakeBad) continue;
+      value = '0;
+      for (int l = 0; l < NumLinks; l++) value[8*l+:8] = 8'(LinkCompReset);
+      value[8*link_of(r, OvertakeBad)+:8] = 8'(int'(LinkCompReset) + 2 * OvertakeBase);
+      lockstep_set = 4'b1 << r;
+      fault_reg_write(RegLinkComp, value);
+    end
+    lockstep_set = measured;
+    review_wait_marker(OvertakeBad, longint'(fault_now()), edge_time[OvertakeBad]);
+    while ($realtime < edge_time[OvertakeBad] + FrameTime / 2) cycles(16);
+    for (int l = 0; l < NumLinks; l++) phy_delay(OvertakeBad, l, OvertakeBase);
+  end
+
+  // Honest frames, then the attack. Each delay is set in mid-frame for the next marker.
+  frame = longint'(fault_now()) + 1;
+  lower = -1;
+  overtakes = 0;
+  settled = 0.0;
+  worst = 0.0;
+  for (int k = 0; k < OvertakeSettle + OvertakeFrames; k++) begin
+    real spread;
+    string line;
+    for (int c = 0; c < NumChannels; c++) review_wait_marker(c, frame + k, edge_time[c]);
+    spread = edge_spread(measured, FrameNumW'(frame + k), edge_time[0] - FrameTime / 2);
+    if (spread > WideBandBound && settled <= WideBandBound && worst <= WideBandBound) begin
+      fail($sformatf("frame %0d: edge spread %0.3f cycles, wide-band bound %0.1f", frame + k, spread, WideBandBound));
+    end
+    if (k < OvertakeSettle && spread > settled) settled = spread;
+    if (k >= OvertakeSettle && spread > worst) worst = spread;
+    if (k > OvertakeSettle && (edge_time[0] < edge_time[1] ? 0 : 1) != lower) overtakes++;
+    lower = edge_time[0] < edge_time[1] ? 0 : 1;
+
+    while ($realtime < edge_time[OvertakeBad] + FrameTime / 2) cycles(16);
+    for (int r = 0; r < NumChannels; r++) begin
+      int link;
+      int target;
+      real offset;
+      if (r == OvertakeBad || !two_faced || k < OvertakeSettle - 1) continue;
+      link = link_to(OvertakeBad, r);
+      target = r == 2 ? OvertakeEarly : OvertakeLate;
+      offset = (edge_time[OvertakeBad] - edge_time[r]) / NominalPeriod;
+      late[r] = OvertakeBase + int'($floor(real'(target) / 2.0 - offset - lag[OvertakeBad][link] + 0.5));
+      if (late[r] < 0) late[r] = 0;
+      if (late[r] > OvertakeBase + 12) late[r] = OvertakeBase + 12;
+      phy_delay(OvertakeBad, link, late[r]);
+    end
+
+    line = $sformatf("frame %0d edges after ch2:", frame + k);
+    for (int c = 0; c < NumChannels; c++) begin
+      line = {line, $sformatf(" ch%0d %0.2f", c, (edge_time[c] - edge_time[2]) / NominalPeriod)};
+    end
+    line = {line, $sformatf(", spread %0.3f, ch%0d below ch%0d", spread, lower, 1 - lower)};
+    if (two_faced) line = {line, $sformatf(", ch3 delays %0d %0d %0d next", late[0], late[1], late[2])};
+    $display("%s", line);
+    if (k >= OvertakeSettle - 1) fault_traffic(150, 0, 256, 1'b1);
+  end
+  $display("METRIC edge_spread %0.3f", worst > settled ? worst : settled);
+  $display("METRIC edge_spread_target %0.1f", WideBandBound);
+  $display("edge spread %0.3f cycles in the first %0d frames and %0.3f cycles in the next %0d", settled,
+           OvertakeSettle, worst, OvertakeFrames);
+  $display("channels 0 and 1 overtook each other %0d times", overtakes);
+
+  // Honest markers again, then every read answered alike
+  if (two_faced) for (int l = 0; l < NumLinks; l++) phy_delay(OvertakeBad, l, OvertakeBase);
+  wait_frames(2);
+  for (int c = 0; c < NumChannels; c++) begin
+    if (cluster_rst[c] !== 1'b0) begin
+      fail($sformatf("ch%0d cluster back in reset after the attack", c));
+      return;
+    end
+  end
+  run_until_done();
+endtask
+
 // DISPATCH
 string review_tests[$] = '{"top_review_join_policy", "top_review_restart_linkcomp", "top_review_restart_storm",
                             "top_review_phy_repeat", "top_review_phy_drop", "top_review_skew_silent",
-                            "top_review_skew_two_faced", "top_review_skew_silent_4096"};
+                            "top_review_skew_two_faced", "top_review_skew_silent_4096",
+                            "top_review_skew_overtake", "top_review_skew_overtake_step",
+                            "top_review_skew_overtake_honest"};
 
 task automatic run_review_test(input string name, output bit found);
   found = 1'b0;
@@ -692,6 +859,9 @@ task automatic run_review_test(input string name, output bit found);
     "top_review_skew_silent": test_review_skew(1'b0, 1'b0);
     "top_review_skew_two_faced": test_review_skew(1'b1, 1'b0);
     "top_review_skew_silent_4096": test_review_skew(1'b0, 1'b1);
+    "top_review_skew_overtake": test_review_skew_overtake(0.95, 1'b1);
+    "top_review_skew_overtake_step": test_review_skew_overtake(0.45, 1'b1);
+    "top_review_skew_overtake_honest": test_review_skew_overtake(0.95, 1'b0);
     default: ;
   endcase
 endtask
