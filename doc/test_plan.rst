@@ -356,7 +356,7 @@ reference for its decisions, and the marker times of the frame monitor give the 
      - checks beyond the common ones
    * - ``top_review_join_policy``
      - every policy setting at a value other than its reset value (accusation threshold
-       0), then a late join. Six frames after the adoption the three peers lower the
+       0, ``FRAME_BAND`` 1), then a late join. Six frames after the adoption the three peers lower the
        threshold to 3 and change the other settings, while round-1 words of a faulty
        channel fail their CRC towards the joiner and one peer for three frames. A restart
        is written by the two fault-free peers and another command word by the faulty
@@ -368,10 +368,13 @@ reference for its decisions, and the marker times of the frame monitor give the 
        the clear execute at the edge that the command rule gives from the agreed records
        (watchdog 3, then 2), the cluster reset of every channel rises and falls on the
        same edges, and the fault-free channels drop the clear from their records at the
-       same edge. The monitor names the frame whose marker was sent last when the cluster
-       reset changes. That is the frame ending at the restart edge (and at the release
-       edge), because the reset changes in the first cycle after the edge and the marker
-       of the next frame leaves the link later
+       same edge. The monitor names the frame that ends at the frame edge nearest to the
+       change of the cluster reset, from the testbench's own count of each channel's
+       active cycles, so a change seen before the next marker reaches the line still
+       counts for the restart edge (and the release edge). Every peer's records show the
+       narrow band until the restart. Until the register file maps ``FRAME_BAND``
+       (``FrameBandMapped`` in ``ldr_tb_fault_pkg``), the write must answer PSLVERR and
+       the records must show the wide band
    * - ``top_review_restart_linkcomp``
      - the three PHYs into one channel two cycles slower, its ``LINK_COMP`` raised by
        two cycles to match, 300 reads and writes, a restart and 300 more
@@ -406,6 +409,24 @@ reference for its decisions, and the marker times of the frame monitor give the 
    * - ``top_review_skew_silent_4096``
      - the silent case at ``FrameCycles`` = 4096 with phases 0 and 0.95 only
      - as above over four frames of every sign combination
+   * - ``top_review_skew_overtake``
+     - ``FrameCycles`` = 4096, every recovered clock 0.95 to 0.99 cycle behind its
+       sender, channels 0 and 1 at -100 ppm and half a cycle apart, channels 2 and 3 at
+       +100 ppm. After four honest frames, channel 3 times its marker for each of 20
+       frames from the edges seen, so that channels 0 and 1 read it 8 codes late and
+       channel 2 reads it 8 codes early. Its links carry 6 cycles of delay, which
+       ``LINK_COMP`` takes out at every receiver, so its marker can be moved both ways.
+       150 reads and writes a frame in all four channels
+     - edge spread of channels 0 to 2 at most 4 cycles in every frame, printed frame by
+       frame with the order of channels 0 and 1, and every read of channels 0 to 2
+       against the model at latency 31 and in lockstep
+   * - ``top_review_skew_overtake_step``
+     - as above with the recovered clocks 0.45 to 0.49 cycle behind
+     - as above
+   * - ``top_review_skew_overtake_honest``
+     - as above with no faulty channel, channel 3 at -100 ppm a quarter of a cycle from
+       channels 0 and 1, and every marker on time
+     - as above over all four channels
 
 We ran these tests with ``dv/scripts/ldr_top_tests.py --only``, the runner of ``make
 test-top``, on release 1.0 and on a merge of the four fixes.
@@ -426,6 +447,33 @@ test-top``, on release 1.0 and on a merge of the four fixes.
   (``top_review_skew_silent``) and 1.64 cycles at frame 4096
   (``top_review_skew_silent_4096``), against 2.81 cycles for release 1.0 at 4096.
 * Every read of these tests had a first-beat latency of 31.
+
+The PHY model used to lose half a cycle of any recovered-clock phase of half a cycle or
+more in Verilator, which takes the right-hand side of a delayed nonblocking assignment
+when the delay ends. A phase of 0.95 therefore ran as 0.45 in the figures above and in
+the results further down. The model now schedules such an edge from the next transmit
+edge. With it every test of ``make test-top`` outside the known-failure list still
+passes, and the skew tests give 1.30 cycles (``top_review_skew_silent``), 1.10 cycles
+(``top_review_skew_two_faced``) and 2.09 cycles (``top_review_skew_silent_4096``).
+
+The overtaking tests ran on the locked rule with its fixed wide band.
+
+* ``top_review_skew_overtake`` fails. Channels 0 and 1 swapped their order in 19 of the
+  20 frames, and channel 2 fell behind by about a third of a cycle a frame. The spread
+  passed 4 cycles in the eleventh frame (4.14 cycles) and reached 7.00 cycles. From about
+  6 cycles the shares of channels 0 and 1 missed their release in channel 2, whose reads
+  then returned SLVERR or wrong data.
+* ``top_review_skew_overtake_honest`` fails with no faulty channel. The three slow
+  channels overtake each other in turn, and the spread passed 4 cycles after 16 frames
+  and reached 5.29 cycles. Channel 2's reads returned SLVERR from about 4.8 cycles.
+* ``top_review_skew_overtake_step`` passes at 1.83 cycles, with no overtaking.
+* The two failing tests are in the known-failure list until the locked rule changes.
+  Each takes about a minute of simulation.
+* At ``FrameCycles`` = 512 the same moves make channels 0 and 1 overtake each other 19
+  times, but channel 2 keeps up (1.11 cycles). The pair gains half a cycle a frame by
+  overtaking, and channel 2 falls behind only when the drift between them, 0.82 cycle a
+  frame at 4096 and 0.10 at 512, exceeds the other half. The tests therefore run at
+  4096 only.
 
 Processing groups
 -----------------
