@@ -411,7 +411,9 @@ reference for its decisions, and the marker times of the frame monitor give the 
      - as above over four frames of every sign combination
    * - ``top_review_skew_overtake``
      - ``FrameCycles`` = 4096, every recovered clock 0.95 to 0.99 cycle behind its
-       sender, channels 0 and 1 at -100 ppm and half a cycle apart, channels 2 and 3 at
+       sender with ``LINK_COMP`` at its reset value. Every link then lies 0.95 to 0.99
+       cycle past ``LINK_COMP``, which is one half-cycle step below the step at or below
+       the delay. Channels 0 and 1 at -100 ppm and half a cycle apart, channels 2 and 3 at
        +100 ppm. After four honest frames, channel 3 times its marker for each of 20
        frames from the edges seen, so that channels 0 and 1 read it 8 codes late and
        channel 2 reads it 8 codes early. Its links carry 6 cycles of delay, which
@@ -466,7 +468,9 @@ The overtaking tests ran on the locked rule with its fixed wide band.
 * ``top_review_skew_overtake_honest`` fails with no faulty channel. The three slow
   channels overtake each other in turn, and the spread passed 4 cycles after 16 frames
   and reached 5.29 cycles. Channel 2's reads returned SLVERR from about 4.8 cycles.
-* ``top_review_skew_overtake_step`` passes at 1.83 cycles, with no overtaking.
+* ``top_review_skew_overtake_step`` passes at 1.83 cycles, with no overtaking. With
+  ``LINK_COMP`` at the half-cycle step at or below the delay, fixed oscillators do not
+  let the pair overtake each other at the top level.
 * The two failing tests are in the known-failure list until the locked rule changes.
   Each takes about a minute of simulation.
 * At ``FrameCycles`` = 512 the same moves make channels 0 and 1 overtake each other 19
