@@ -9,22 +9,14 @@ function automatic realtime review_marker_time(input int chan, input longint fra
   return -1.0;
 endfunction
 
-// Frame number of the channel's marker nearest to a time, or -1.
-function automatic longint review_frame_at(input int chan, input realtime t);
-  longint frame;
-  realtime best;
-  frame = -1;
-  best = 0.0;
-  foreach (mark_log[chan][i]) begin
-    realtime gap;
-    if (mark_log[chan][i].kind != CtrlMarker) continue;
-    gap = mark_log[chan][i].t > t ? mark_log[chan][i].t - t : t - mark_log[chan][i].t;
-    if (frame < 0 || gap < best) begin
-      frame = longint'(mark_log[chan][i].frame);
-      best = gap;
-    end
-  end
-  return frame;
+// Frame ended by the channel's frame edge nearest to now. It is taken from the testbench's
+// own count of the channel's active cycles, which names frame and slot in the cycle they
+// start. The last marker on the line would name the new frame only a cycle or two after
+// its edge, and a change seen in that gap would be given to the wrong frame.
+function automatic longint review_edge_frame(input int chan);
+  longint cc;
+  cc = axis_cc(chan);
+  return cc / SlotsPerFrame - (cc % SlotsPerFrame < SlotsPerFrame / 2 ? 1 : 0);
 endfunction
 
 // Largest edge spread of a set over the reference channel's frames launched between two
@@ -63,9 +55,9 @@ function automatic int review_queue_level(input int bank);
 endfunction
 
 // CLUSTER RESET TRANSITIONS
-// Frame of the first rise and the following fall of every channel's cluster reset, found
-// by polling each cycle until every channel of the set has fallen again, and the level of
-// a bank's write queue in channel 0 at the rise.
+// Frame whose edge brings the first rise and the following fall of every channel's cluster
+// reset, found by polling each cycle until every channel of the set has fallen again, and
+// the level of a bank's write queue in channel 0 at the rise.
 task automatic review_watch_restart(input bit [NumChannels-1:0] set, input int frames,
                                     output longint rise[NumChannels], output longint fall[NumChannels]);
   int level;
@@ -93,8 +85,8 @@ task automatic review_watch_queue(input bit [NumChannels-1:0] set, input int fra
     if (previous[0] !== 1'b1 && cluster_rst[0] === 1'b1 && level < 0) level = last_level;
     last_level = review_queue_level(bank);
     for (int c = 0; c < NumChannels; c++) begin
-      if (previous[c] !== 1'b1 && cluster_rst[c] === 1'b1 && rise[c] < 0) rise[c] = review_frame_at(c, $realtime);
-      if (previous[c] === 1'b1 && cluster_rst[c] === 1'b0 && fall[c] < 0) fall[c] = review_frame_at(c, $realtime);
+      if (previous[c] !== 1'b1 && cluster_rst[c] === 1'b1 && rise[c] < 0) rise[c] = review_edge_frame(c);
+      if (previous[c] === 1'b1 && cluster_rst[c] === 1'b0 && fall[c] < 0) fall[c] = review_edge_frame(c);
       previous[c] = cluster_rst[c];
       if (set[c] && fall[c] < 0) done = 1'b0;
     end
@@ -189,6 +181,9 @@ task automatic test_review_join_policy();
   fault_reg_write(RegWatchdog, {16'd0, 8'd6, 8'd5});
   fault_reg_write(RegScrub, 32'h0000_0021);
   fault_reg_write(RegRebuildRate, 32'd3);
+  // Until the register file maps FRAME_BAND, the model expects PSLVERR here and the records
+  // keep the wide band.
+  fault_reg_write(RegFrameBand, 32'd1);
   fault_wait_edges(3);
 
   // Late join
@@ -264,6 +259,10 @@ task automatic test_review_join_policy();
                        exclude));
       end
       if (c == joiner && !own.health.cluster_hold) fail($sformatf("frame %0d: joiner not held", f));
+      if (c != joiner && own.settings.narrow_band !== 1'b1) begin
+        fail($sformatf("frame %0d: ch%0d record shows narrow band %0b, expected 1", f, c,
+                       own.settings.narrow_band));
+      end
     end
   end
   hit("accusation in the joiner's first frames");
@@ -674,10 +673,177 @@ task automatic test_review_skew(input bit two_faced, input bit worst_only);
   run_until_done();
 endtask
 
+// OVERTAKING AT LINK PHASES NEAR HALF A CYCLE PAST A STEP
+// Every recovered clock lags its sender by 0.95 to 0.99 cycle, which is 0.45 to 0.49 cycle
+// past the half-cycle step of the reset LINK_COMP, so a receiver reads a remote edge up to
+// a cycle late. Channels 0 and 1 run slow and half a cycle apart, channel 2 runs fast, and
+// channel 3 is two-faced. After four honest frames it times its marker to show channels 0
+// and 1 a late edge and channel 2 an early one. The lower of channels 0 and 1 then takes
+// the other's code as its median and steps past it, while channel 2 gets no help to follow
+// the pair. The same moves are also played with the recovered clocks 0.45 to 0.49 cycle
+// behind, and a third run has no faulty channel, with channel 3 running slow as well.
+localparam int OvertakeBad = 3;
+localparam int OvertakeBase = 6;  // cycles on every link of the two-faced channel
+localparam int OvertakeLate = 8;  // codes shown to channels 0 and 1
+localparam int OvertakeEarly = -8;  // codes shown to channel 2
+localparam int OvertakeSettle = 4;
+localparam int OvertakeFrames = 20;
+localparam real WideBandBound = 4.0;  // cycles
+
+// Latest marker of a channel with the given frame number, waiting up to two frames for it.
+task automatic review_wait_marker(input int chan, input longint frame, output realtime t);
+  int guard;
+  guard = 0;
+  t = review_marker_time(chan, frame);
+  while (t < 0.0) begin
+    cycles(16);
+    t = review_marker_time(chan, frame);
+    if (++guard > FrameCycles / 8) begin
+      fail($sformatf("ch%0d sent no marker of frame %0d", chan, frame));
+      return;
+    end
+  end
+endtask
+
+task automatic test_review_skew_overtake(input real lag_base, input bit two_faced);
+  real ppm[NumChannels] = '{-100.0, -100.0, 100.0, 100.0};
+  real lag[NumChannels][NumLinks];  // recovered clock behind the sender, cycles
+  bit [NumChannels-1:0] measured;
+  realtime start_delay;
+  realtime edge_time[NumChannels];
+  longint frame;
+  logic [31:0] value;
+  int late[NumChannels];
+  int lower;
+  int overtakes;
+  real settled;
+  real worst;
+  measured = two_faced ? 4'b0111 : 4'b1111;
+  set_lockstep(measured);
+  running[OvertakeBad] = 1'b1;
+  unchecked[OvertakeBad] = two_faced;
+  if (!two_faced) ppm[OvertakeBad] = -100.0;
+  late = '{default: OvertakeBase};
+  error_limit = 1000;
+  watchdog_limit = longint'(OvertakeSettle + OvertakeFrames + 40) * FrameCycles + 40000;
+
+  // Power-up with channels 0, 3 and 1 a quarter of a cycle apart
+  start_delay = real'(rng_range(0, 1041));
+  for (int ch = 0; ch < NumChannels; ch++) begin
+    realtime delay;
+    case (ch)
+      0: delay = start_delay;
+      1: delay = start_delay + NominalPeriod / 2.0;
+      OvertakeBad: delay = start_delay + NominalPeriod / 4.0;
+      default: delay = real'(rng_range(0, 2083));
+    endcase
+    clock_setup(ch, ppm[ch], delay);
+    core_rst_req[ch] = 1'b1;
+    for (int l = 0; l < NumLinks; l++) begin
+      rx_rst_req[ch][l] = 1'b1;
+      lag[ch][l] = lag_base + 0.01 * real'(rng_range(0, 4));
+      phy_relock(ch, l, int'(rng_range(0, FlitW - 1)));
+      phy_phase(ch, l, lag[ch][l] * NominalPeriod);
+    end
+  end
+  for (int ch = 0; ch < NumChannels; ch++) begin
+    $display("ch%0d %0.0f ppm, links to ch%0d ch%0d ch%0d lie %0.2f %0.2f %0.2f cycles past LINK_COMP", ch, ppm[ch],
+             peer_of(ch, 0), peer_of(ch, 1), peer_of(ch, 2), lag[ch][0], lag[ch][1], lag[ch][2]);
+  end
+  for (int ch = 0; ch < NumChannels; ch++) clock_start(ch);
+  cycles(24);
+  for (int ch = 0; ch < NumChannels; ch++) begin
+    for (int l = 0; l < NumLinks; l++) rx_rst_req[ch][l] = 1'b0;
+    core_rst_req[ch] = 1'b0;
+  end
+  wait_clusters();
+  fault_reg_write(RegAccuse, {12'd0, 4'd4, 16'd0});
+
+  // The two-faced channel's links get a base delay, which each receiver's LINK_COMP takes
+  // out from the same frame on, so that its marker can also be shown early
+  if (two_faced) begin
+    fault_wait_edges(1);
+    for (int r = 0; r < NumChannels; r++) begin
+      if (r == OvertakeBad) continue;
+      value = '0;
+      for (int l = 0; l < NumLinks; l++) value[8*l+:8] = 8'(LinkCompReset);
+      value[8*link_of(r, OvertakeBad)+:8] = 8'(int'(LinkCompReset) + 2 * OvertakeBase);
+      lockstep_set = 4'b1 << r;
+      fault_reg_write(RegLinkComp, value);
+    end
+    lockstep_set = measured;
+    review_wait_marker(OvertakeBad, longint'(fault_now()), edge_time[OvertakeBad]);
+    while ($realtime < edge_time[OvertakeBad] + FrameTime / 2) cycles(16);
+    for (int l = 0; l < NumLinks; l++) phy_delay(OvertakeBad, l, OvertakeBase);
+  end
+
+  // Honest frames, then the attack. Each delay is set in mid-frame for the next marker.
+  frame = longint'(fault_now()) + 1;
+  lower = -1;
+  overtakes = 0;
+  settled = 0.0;
+  worst = 0.0;
+  for (int k = 0; k < OvertakeSettle + OvertakeFrames; k++) begin
+    real spread;
+    string line;
+    for (int c = 0; c < NumChannels; c++) review_wait_marker(c, frame + k, edge_time[c]);
+    spread = edge_spread(measured, FrameNumW'(frame + k), edge_time[0] - FrameTime / 2);
+    if (spread > WideBandBound && settled <= WideBandBound && worst <= WideBandBound) begin
+      fail($sformatf("frame %0d: edge spread %0.3f cycles, wide-band bound %0.1f", frame + k, spread, WideBandBound));
+    end
+    if (k < OvertakeSettle && spread > settled) settled = spread;
+    if (k >= OvertakeSettle && spread > worst) worst = spread;
+    if (k > OvertakeSettle && (edge_time[0] < edge_time[1] ? 0 : 1) != lower) overtakes++;
+    lower = edge_time[0] < edge_time[1] ? 0 : 1;
+
+    while ($realtime < edge_time[OvertakeBad] + FrameTime / 2) cycles(16);
+    for (int r = 0; r < NumChannels; r++) begin
+      int link;
+      int target;
+      real offset;
+      if (r == OvertakeBad || !two_faced || k < OvertakeSettle - 1) continue;
+      link = link_to(OvertakeBad, r);
+      target = r == 2 ? OvertakeEarly : OvertakeLate;
+      offset = (edge_time[OvertakeBad] - edge_time[r]) / NominalPeriod;
+      late[r] = OvertakeBase + int'($floor(real'(target) / 2.0 - offset - lag[OvertakeBad][link] + 0.5));
+      if (late[r] < 0) late[r] = 0;
+      if (late[r] > OvertakeBase + 12) late[r] = OvertakeBase + 12;
+      phy_delay(OvertakeBad, link, late[r]);
+    end
+
+    line = $sformatf("frame %0d edges after ch2:", frame + k);
+    for (int c = 0; c < NumChannels; c++) begin
+      line = {line, $sformatf(" ch%0d %0.2f", c, (edge_time[c] - edge_time[2]) / NominalPeriod)};
+    end
+    line = {line, $sformatf(", spread %0.3f, ch%0d below ch%0d", spread, lower, 1 - lower)};
+    if (two_faced) line = {line, $sformatf(", ch3 delays %0d %0d %0d next", late[0], late[1], late[2])};
+    $display("%s", line);
+    if (k >= OvertakeSettle - 1) fault_traffic(150, 0, 256, 1'b1);
+  end
+  $display("METRIC edge_spread %0.3f", worst > settled ? worst : settled);
+  $display("METRIC edge_spread_target %0.1f", WideBandBound);
+  $display("edge spread %0.3f cycles in the first %0d frames and %0.3f cycles in the next %0d", settled,
+           OvertakeSettle, worst, OvertakeFrames);
+  $display("channels 0 and 1 overtook each other %0d times", overtakes);
+
+  // Honest markers again, then every read answered alike
+  if (two_faced) for (int l = 0; l < NumLinks; l++) phy_delay(OvertakeBad, l, OvertakeBase);
+  wait_frames(2);
+  for (int c = 0; c < NumChannels; c++) begin
+    if (cluster_rst[c] !== 1'b0) begin
+      fail($sformatf("ch%0d cluster back in reset after the attack", c));
+      return;
+    end
+  end
+  run_until_done();
+endtask
+
 // DISPATCH
 string review_tests[$] = '{"top_review_join_policy", "top_review_restart_linkcomp", "top_review_restart_storm",
                             "top_review_phy_repeat", "top_review_phy_drop", "top_review_skew_silent",
-                            "top_review_skew_two_faced", "top_review_skew_silent_4096"};
+                            "top_review_skew_two_faced", "top_review_skew_silent_4096",
+                            "top_review_skew_overtake", "top_review_skew_overtake_step",
+                            "top_review_skew_overtake_honest"};
 
 task automatic run_review_test(input string name, output bit found);
   found = 1'b0;
@@ -693,6 +859,9 @@ task automatic run_review_test(input string name, output bit found);
     "top_review_skew_silent": test_review_skew(1'b0, 1'b0);
     "top_review_skew_two_faced": test_review_skew(1'b1, 1'b0);
     "top_review_skew_silent_4096": test_review_skew(1'b0, 1'b1);
+    "top_review_skew_overtake": test_review_skew_overtake(0.95, 1'b1);
+    "top_review_skew_overtake_step": test_review_skew_overtake(0.45, 1'b1);
+    "top_review_skew_overtake_honest": test_review_skew_overtake(0.95, 1'b0);
     default: ;
   endcase
 endtask
