@@ -210,23 +210,32 @@ Proofs (`formal` in CI unless marked):
 
 ## Known issues
 
-- The 3-cycle frame skew target is missed with a two-faced channel at some link phases,
-  after two attempts at the correction rule. With a silent fourth channel the skew
-  proofs give the bound at every phase of every link direction. With a two-faced channel
-  they give it only when the marker delay of every fault-free link is within 6/64 of a
-  cycle past a half-cycle step of `LINK_COMP` at 4,096-cycle frames (47/64 at 512-cycle
-  frames). At 10/64 the model reaches 3.05 cycles, and near half a cycle it has no bound,
-  because a link phase cannot be measured in one direction only and half a cycle is all
-  `LINK_COMP` can remove. The frame testbench's two-faced channel does not play the moves
-  that the model finds, and a fault-free marker lost to a CRC error (the narrow dead band
-  for one frame) is not modelled. The top-level runs stay under 2 cycles. With a silent
-  channel and link phases 0 and 0.95 the 4,096-cycle run gives 1.64 cycles, where the
-  whole-cycle codes of release 1.0 gave 2.81. The start window (all fault-free channels
-  locked within 3 cycles) is shown by simulation only, and one late-join seed of the frame
-  testbench with a two-faced channel takes 7.36 of the 8 allowed frames.
+- The 3-cycle frame skew target is met only with the narrow dead band (`FRAME_BAND.NARROW`)
+  on links within 6/64 cycle past a half-cycle step of `LINK_COMP` with a two-faced
+  channel, and at every phase with a silent one, after two attempts at a rule that meets
+  it at every phase. The wide band, the reset value, is proved within 4 cycles at every
+  phase from 0 to 31/64, not 3 (`formal-frame`). The narrow band outside its phase set
+  has no bound with a two-faced channel.
+- A fault-free marker lost to a link error in the same frame as a two-faced channel's
+  moves raises the proved bound to 5 cycles with the wide band (back within 4 after 8
+  frames) and to 4 with the narrow one (back within 3 after 64), after two attempts at a
+  rule that holds the band's bound. These bounds assume at most one lost marker in any 9
+  (wide) or 65 (narrow) frames. A marker lost in every frame on the same link is not
+  bounded. The release point covers 5 cycles plus a frame of drift with no slot to spare
+  (`test-link`). The locked proof of the RTL assumes every fault-free marker arrives, so
+  the frame of a loss is proved on the skew model only.
+- The wide band needs `LINK_COMP` at the half-cycle step at or below each link's marker
+  delay. With the compensation half a cycle short (a phase of 1/2 to 1 past it) the skew
+  model passes 7 cycles after 15 frames, and the fault-free channels of the top-level
+  test `top_review_skew_overtake_honest` overtake each other with no faulty channel.
+- The start window (all fault-free channels locked within the bound) is shown by
+  simulation only. One late-join seed of the frame testbench with a two-faced channel
+  takes 7.36 of the 8 allowed frames, and with the link model's half-cycle edges computed
+  exactly instead of rounded to whole femtoseconds, an existing late-join seed took 8.36
+  frames (the runs keep the rounding so that they reproduce).
 - The read latency is proved unbounded only at the small sizes of the proof harness
-  (10-beat R buffer, 4 outstanding bursts, 4-beat bursts, 3-slot result delay), where
-  bursts of 5 to 16 beats are left out. At the package sizes it is proved to 35 steps
+  (9-beat R buffer, 4 outstanding bursts, 4-beat bursts, 3-slot result delay), where
+  bursts of 5 to 16 beats are left out. At the package sizes it is proved to 36 steps
   only, which does not span a turnover of the 48-beat R buffer (about 81 steps), and
   its induction did not close (stopped after 15 minutes with bitwuzla). The invariants
   it rests on are proved by induction at the package sizes outside CI. The concurrent
