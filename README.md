@@ -147,10 +147,10 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | first-beat read latency | one constant, at most 32 cycles, zero variance | 31 cycles in every one of 54,813 reads over the 59 top-level tests at one group and 41,283 reads over the 16 tests at two and three groups (each group on its own), variance 0 | `coverage` (top-level tests) |
 | R beats in back-to-back 8-beat read bursts | at least 97% of cycles | 97.68% at a 4,096-cycle frame, the most the schedule allows (4,000 processor slots), with one group and over three groups streaming together (the latter in the coverage run before it moved to its own target) | `coverage` (`top_throughput_full`), `test-top-groups-full` |
 | spread of fault-free frame edges, ±100 ppm, one two-faced channel | 3 cycles | 1.80 cycles (4,096-cycle frames, early at one neighbour and late at another), 1.79 (4,096, two-faced), 1.64 (4,096, silent channel, link phases 0 and 0.95 of a cycle), 1.93 at most over the 512-cycle runs; misses at some phases with a two-faced channel in the skew model (known issues) | `coverage` (top-level skew tests) |
-| the same, frame unit alone, all sign combinations of ±100 ppm | 3 cycles | 2.51 cycles at most (4,096-cycle frames, link phase 0, two-faced); 2.31 at the worst phase pairs with a silent channel and 2.44 with a two-faced one (`doc/units/frame.rst`) | `test-frame` |
+| the same, frame unit alone, all sign combinations of ±100 ppm | 3 cycles | narrow band within its phase set: 2.75 cycles at most (two-faced, steered overtaking moves), 2.51 (phase 0 sweeps), 3.22 with a lost marker against its 4-cycle bound; wide band: 3.36 cycles at most against its 4-cycle bound, 3.70 with lost markers against 5 (`doc/test_plan.rst`) | `test-frame` |
 | initial synchronization after reset release | 8 frames | 3.93 frames at most | `coverage` (top-level sync tests) |
 | scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 to 33.45 million (2^10 words) and 33.07 million (2^8 words, 1,024-cycle frames) | `coverage` (`top_scrub_cover`, `tb_scrub`) |
-| full-size synthesis, 2^19 words, slow corner before placement, `Groups` = 3 | no negative setup slack at 480 MHz | core clock −152.9 ps (a group's write table through the arbiter's push hazard into the share write queue), receive clocks +286.9 ps, crossings +254.8 ps; 325,538 cells with 256 macros, 901,523 µm² | `synth` |
+| full-size synthesis, 2^19 words, slow corner before placement, `Groups` = 3 | no negative setup slack at 480 MHz | core clock +144.3 ps (scrub write-back queue into the share write queue), receive clocks +336.7 ps, crossings +254.6 ps; 334,508 cells with 256 macros, 902,684 µm² | `synth` |
 | the same, `Groups` = 1 | no negative setup slack at 480 MHz | core clock +60.6 ps, receive clocks +300.2 ps, crossings +254.8 ps; 257,042 cells, 892,155 µm²; port-to-port paths from `rst_ni` only, 200 ps at most | `synth LDR_GROUPS=1` |
 | setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by link, codec, frame and xsched; arb −66.9 ps at WC; see the layout table | `pnr UNIT=...` |
 | line and branch coverage, every unit and the block | 90% each | lines 1,197 of 1,199 (99.8%), branches 707 of 707 (100%); every unit at 99.0% or more (table below) | `coverage` |
