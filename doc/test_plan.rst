@@ -458,21 +458,23 @@ edge. With it every test of ``make test-top`` outside the known-failure list sti
 passes, and the skew tests give 1.30 cycles (``top_review_skew_silent``), 1.10 cycles
 (``top_review_skew_two_faced``) and 2.09 cycles (``top_review_skew_silent_4096``).
 
-The overtaking tests ran on the locked rule with its fixed wide band.
+The overtaking tests were first run on the former locked rule, which ignored the band
+setting.
 
-* ``top_review_skew_overtake`` fails. Channels 0 and 1 swapped their order in 19 of the
+* ``top_review_skew_overtake`` failed. Channels 0 and 1 swapped their order in 19 of the
   20 frames, and channel 2 fell behind by about a third of a cycle a frame. The spread
   passed 4 cycles in the eleventh frame (4.14 cycles) and reached 7.00 cycles. From about
   6 cycles the shares of channels 0 and 1 missed their release in channel 2, whose reads
   then returned SLVERR or wrong data.
-* ``top_review_skew_overtake_honest`` fails with no faulty channel. The three slow
-  channels overtake each other in turn, and the spread passed 4 cycles after 16 frames
+* ``top_review_skew_overtake_honest`` failed with no faulty channel. The three slow
+  channels overtook each other in turn, and the spread passed 4 cycles after 16 frames
   and reached 5.29 cycles. Channel 2's reads returned SLVERR from about 4.8 cycles.
-* ``top_review_skew_overtake_step`` passes at 1.83 cycles, with no overtaking. With
-  ``LINK_COMP`` at the half-cycle step at or below the delay, fixed oscillators do not
-  let the pair overtake each other at the top level.
-* The two failing tests are in the known-failure list until the locked rule changes.
-  Each takes about a minute of simulation.
+* ``top_review_skew_overtake_step`` passed at 1.83 cycles, with no overtaking.
+
+With the wide band of the agreed rule all three pass, with spreads of 1.82, 1.54 and 2.28
+cycles, and every one of their 28,287 reads had a first-beat latency of 32. Each takes
+about a minute of simulation.
+
 * At ``FrameCycles`` = 512 the same moves make channels 0 and 1 overtake each other 19
   times, but channel 2 keeps up (1.11 cycles). The pair gains half a cycle a frame by
   overtaking, and channel 2 falls behind only when the drift between them, 0.82 cycle a

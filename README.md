@@ -226,8 +226,9 @@ Proofs (`formal` in CI unless marked):
   the frame of a loss is proved on the skew model only.
 - The wide band needs `LINK_COMP` at the half-cycle step at or below each link's marker
   delay. With the compensation half a cycle short (a phase of 1/2 to 1 past it) the skew
-  model passes 7 cycles after 15 frames, and the fault-free channels of the top-level
-  test `top_review_skew_overtake_honest` overtake each other with no faulty channel.
+  model passes 7 cycles after 15 frames. The top-level tests at such phases
+  (`top_review_skew_overtake` and `_honest`, fixed oscillators) stay at 1.82 and 1.54
+  cycles, where the former rule split the channels.
 - The start window (all fault-free channels locked within the bound) is shown by
   simulation only. One late-join seed of the frame testbench with a two-faced channel
   takes 7.36 of the 8 allowed frames, and with the link model's half-cycle edges computed
