@@ -150,8 +150,8 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | the same, frame unit alone, all sign combinations of ±100 ppm | 3 cycles | narrow band within its phase set: 2.75 cycles at most (two-faced, steered overtaking moves), 2.51 (phase 0 sweeps), 3.22 with a lost marker against its 4-cycle bound; wide band: 3.36 cycles at most against its 4-cycle bound, 3.70 with lost markers against 5 (`doc/test_plan.rst`) | `test-frame` |
 | initial synchronization after reset release | 8 frames | 3.93 frames at most | `coverage` (top-level sync tests) |
 | scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 to 33.45 million (2^10 words) and 33.07 million (2^8 words, 1,024-cycle frames) | `coverage` (`top_scrub_cover`, `tb_scrub`) |
-| full-size synthesis, 2^19 words, slow corner before placement, `Groups` = 3 | no negative setup slack at 480 MHz | core clock +144.3 ps (scrub write-back queue into the share write queue), receive clocks +336.7 ps, crossings +254.6 ps; 334,508 cells with 256 macros, 902,684 µm² | `synth` |
-| the same, `Groups` = 1 | no negative setup slack at 480 MHz | core clock +60.6 ps, receive clocks +300.2 ps, crossings +254.8 ps; 257,042 cells, 892,155 µm²; port-to-port paths from `rst_ni` only, 200 ps at most | `synth LDR_GROUPS=1` |
+| full-size synthesis, 2^19 words, slow corner before placement, `Groups` = 3 | no negative setup slack at 480 MHz | core clock +144.3 ps (scrub write-back queue into the share write queue), receive clocks +336.7 ps, crossings +254.6 ps; 334,508 cells with 256 macros, 902,684 µm²; port-to-port paths from `rst_ni` only, 244 ps at most | `synth` |
+| the same, `Groups` = 1 | no negative setup slack at 480 MHz | core clock +125.7 ps, receive clocks +257.0 ps, crossings +287.3 ps; 260,141 cells, 892,546 µm²; port-to-port paths from `rst_ni` only, 181 ps at most | `synth LDR_GROUPS=1` |
 | setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by link, codec, frame and xsched; arb −66.9 ps at WC; see the layout table | `pnr UNIT=...` |
 | line and branch coverage, every unit and the block | 90% each | lines 1,197 of 1,199 (99.8%), branches 707 of 707 (100%); every unit at 99.0% or more (table below) | `coverage` |
 | test-plan cover points | every point hit | all 7 hit | `coverage` |
@@ -248,10 +248,8 @@ Proofs (`formal` in CI unless marked):
   layout, the exchange, fault policy, registers and scrubber started too late to
   finish, and the AXI front end was not laid out. Hold is not checked on
   the paths between the receive clocks and the core clock.
-- Full-size synthesis at `Groups` = 3 misses the core clock by 152.9 ps on the path from
-  a group's write table through the arbiter's push hazard and push multiplexer into the
-  share write queue (one run). At `Groups` = 1 it meets it with +60.6 ps. The vote of the
-  agreed settings was timed only in these synthesis runs.
+- The vote of the agreed settings is timed only in the full-size synthesis runs, which
+  have ideal clocks and no wires.
 - The gate-level netlist is of the RTL before the last arbiter fix, which by its design
   changes nothing at one group but was not simulated as a netlist. The Icarus steps of
   `make gls` were run by hand on that netlist after the package change that lets Icarus
@@ -295,9 +293,10 @@ Proofs (`formal` in CI unless marked):
   table entries and 2 words per group in the proof. At 2 groups the proved wait bound
   does not catch a missing turn-end flag, which only the unit testbench's exact turn
   check does. A group can win the turn and then have its RMW read held by a hazard,
-  which leaves that slot empty. Several front-end and arbiter registers
-  (`rmw_fifo_q`, `push_group_q`, `word_addr_q`) have no reset and rely on a valid bit at
-  every use.
+  which leaves that slot empty. The front end's `rmw_fifo_q` and `word_addr_q` have no
+  reset and rely on a valid bit at every use. An RMW that retires uncorrectable holds
+  other groups' pushes and RMW reads to its word one cycle longer, because the arbiter's
+  registered hazard does not see the retirement.
 - The group tests' write model accepts every order that the precedences it can prove
   allow, so it may accept an order that the arbiter never produces. The row-11 test
   cannot confirm that the write queue was full, and no pair test meets a rebuild
