@@ -159,7 +159,7 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | gate-level tests of the synthesized netlist (2^12 words, 512-cycle frames, one group) | one top-level test passes, every control output known after reset from X | four netlist copies write and read back six bursts at latency 31 in every channel; every control output known from reset cycle 2 on (Icarus, 240,409 cells, netlist of the RTL before the last arbiter fix, see known issues) | `gls` |
 | CI run time | 120 minutes on 2 cores, about 30 on 8 | 41.5 minutes on 8 cores beside two layouts, a gate-level run, a synthesis and a 2-core CI run (316 passed, 0 failed), on the tree before the three-group 4,096-cycle build left CI and before the package change for Icarus; a 2-core run beside the same jobs was stopped after 86 minutes, still building the group testbenches, so the 2-core time is not known | `.ci/run` |
 
-Layout runs (`make pnr`, stock OpenROAD flow on ASAP7, WC and BC corners, 480 MHz, three
+Layout runs (`make pnr`, stock OpenROAD flow on ASAP7, WC and BC corners, 480 MHz, two to four
 threads, two runs side by side on a machine shared with simulation; time and memory are
 the flow's own figures, and `doc/units/layout.rst` gives the RTL of each run):
 
@@ -167,12 +167,15 @@ the flow's own figures, and `doc/units/layout.rst` gives the RTL of each run):
 |---|---|---|---|---|---|---|---|---|
 | link | one link, 4,096-cycle frames | 23,678 | 3,290 µm² | +99.0 / +684.0 ps | +27.9 / +25.2 ps | 0, every net routed | 106 min, 7.9 GB | `pnr UNIT=link` |
 | codec | encoder and decoder | 4,272 | 545 µm² | +45.2 / +245.3 ps | +9.5 / +19.5 ps | 0 | 12 min, 2.3 GB | `pnr UNIT=codec` |
-| xsched | 4,096-cycle frames | 5,201 | 712 µm² | +146.9 / +268.3 ps | +35.4 / +14.1 ps | 0 | 60 min, 2.5 GB | `pnr UNIT=xsched` |
-| arb | 3 groups | 11,300 | 1,507 µm² | −66.9 / +175.3 ps | 0.0 / 0.0 ps | 0 | 69 min, 4.0 GB | `pnr UNIT=arb` |
-| frame | 4,096-cycle frames | 8,196 | 985 µm² | +205.7 / +366.1 ps | +29.7 / +18.2 ps | 0 | 21 min, 3.2 GB | `pnr UNIT=frame` |
-| scx, fault, regs, scrub | 4,096-cycle frames | not finished (scx has 56,817 cells after synthesis) | | | | | started late, see `doc/units/layout.rst` | `pnr UNIT=...` |
-| share | 2^13 words, 4 macros | 22,481 after synthesis | | not reached | not reached | not reached | router killed for memory at 13.5 GB | `pnr UNIT=share` |
-| axi | one group | not run | | | | | | `pnr UNIT=axi` |
+| share | 2^13 words, 4 macros | 28,150 | 16,840 µm² | +3.8 / +238.6 ps | +73.5 / +12.5 ps | 0 | 69 min, 14.2 GB | `pnr UNIT=share` |
+| xsched | 4,096-cycle frames | 5,313 | 731 µm² | +127.6 / +272.1 ps | +21.8 / +16.3 ps | 0 | 13 min, 2.2 GB | `pnr UNIT=xsched` |
+| frame | 4,096-cycle frames | 8,310 | 994 µm² | +146.2 / +366.1 ps | +29.8 / +18.1 ps | 0 | 18 min, 2.9 GB | `pnr UNIT=frame` |
+| regs | 4,096-cycle frames | 19,456 | 2,452 µm² | +202.7 / +318.3 ps | +37.2 / +41.5 ps | 0 | 39 min, 6.1 GB | `pnr UNIT=regs` |
+| scrub | 4,096-cycle frames, 2^13 words | 4,505 | 599 µm² | −39.2 / +200.4 ps (miss) | +22.2 / +23.7 ps | 0 | 13 min, 2.0 GB | `pnr UNIT=scrub` |
+| fault | 4,096-cycle frames | 11,478 | 1,533 µm² | −350.6 / +59.7 ps (RTL before its fix) | 0.0 / 0.0 ps | 0 | 16 min, 4.0 GB | `pnr UNIT=fault` |
+| arb | 3 groups | | | | | | | `pnr UNIT=arb` |
+| axi | one group | | | | | | | `pnr UNIT=axi` |
+| scx | 4,096-cycle frames | not finished: the detailed router was killed for memory twice beside other runs, at 12.4 and 16.3 GB | | | | | | `pnr UNIT=scx` |
 
 Coverage per unit (`make coverage`, Verilator line points and branches, bound checkers
 and testbench code excluded, two exclusions listed in `dv/cover/exclusions.txt`):
