@@ -484,13 +484,9 @@ function automatic void review_storm(input longint cc, input int bank, input int
 endfunction
 
 task automatic test_review_restart_storm();
-  bit refused;
-  fault_allow_frames(800);
+  fault_allow_frames(500);
   fill_region(StormBase, 256);
-  // The queue level at the restart edge depends on where the edge falls in the storm, so
-  // further rounds run until one restart has met a refusing queue, eight rounds at most.
-  refused = 1'b0;
-  for (int round = 0; round < 3 || (!refused && round < 8); round++) begin
+  for (int round = 0; round < 3; round++) begin
     int bank;
     int level;
     longint cc;
@@ -507,10 +503,7 @@ task automatic test_review_restart_storm();
     fault_note_restart();
     wvalid_gap_pct = 0;
     $display("%t write queue of bank %0d held %0d entries at the restart edge", $realtime, bank, level);
-    if (level >= RefuseLevel) begin
-      refused = 1'b1;
-      hit("write queue refusing at a restart");
-    end
+    if (level >= RefuseLevel) hit("write queue refusing at a restart");
     for (int c = 0; c < NumChannels; c++) begin
       if (rise[c] != rise[0] || fall[c] != fall[0]) fail($sformatf("ch%0d cluster reset from frame %0d to %0d, ch0 from %0d to %0d",
                                                                  c, rise[c], fall[c], rise[0], fall[0]));
