@@ -450,7 +450,8 @@ module ldr_tb_top
       localparam int DestLink = (k - Dest + 3) % NumChannels;
 
       ldr_phy_model #(
-          .Latency(PhyLatency)
+          .Latency   (PhyLatency),
+          .ExactPhase(1'b1)
       ) u_phy (
           .tx_clk_i  (clk[k]),
           .tx_data_i (tx_line[k][l]),
