@@ -289,9 +289,11 @@ Proofs (`formal` in CI unless marked):
   cycle or more, because the simulator takes the right-hand side of a delayed nonblocking
   assignment when the delay ends. The top-level testbench runs the model with
   `ExactPhase`, which schedules such an edge from the next transmit edge. With it, the
-  link testbench's marker latency spread was 17 to 19 cycles against its 1-cycle check
-  in one CI run, which was not explained in time, so the link testbench still runs the
-  model without it and its phases of 0.5 and 0.92 run half a cycle early. Top-level
+  link testbench's marker latency spread is 17 to 19 cycles against its 1-cycle check,
+  which was not explained in time, so the link testbench still runs the model without
+  it and its phases of 0.5 and 0.92 run half a cycle early. Its release margin runs at
+  ±5.82 cycles were also run once with `ExactPhase` and still release every slot at
+  D = 23 (0 and 11 slots of margin). Top-level
   figures from earlier releases at phase 0.95 were measured at 0.45.
 - The top-level skew cases approximate frame skew with PHY delays. Top-level tests run
   at 2^12 words. Verilator places no line coverage points on continuous assignments, so
