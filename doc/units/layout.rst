@@ -68,11 +68,8 @@ Results
 -------
 
 Full-size synthesis (``make synth``, 2^19 words) gives the block below at the reference
-``Groups`` = 3 and, with ``LDR_GROUPS=1``, at one group. Slack is at the slow corner
-before placement, with ideal clocks and no wires. The three-group run was made on the
-RTL before the last fixes of the fault policy, the frame clock's started flag and the
-arbiter's turn ask, and the one-group run on the RTL before the arbiter fix, which does
-not change a one-group build.
+``Groups`` = 3 and, with ``LDR_GROUPS=1``, at one group, both on the final RTL. Slack is at
+the slow corner before placement, with ideal clocks and no wires.
 
 .. list-table::
    :header-rows: 1
@@ -81,27 +78,32 @@ not change a one-group build.
      - ``Groups`` = 3
      - ``Groups`` = 1
    * - cells (256 macros included)
-     - 325,538
-     - 257,042
+     - 334,508
+     - 260,141
    * - area
-     - 901,523 µm²
-     - 892,155 µm²
+     - 902,684 µm²
+     - 892,546 µm²
    * - worst setup slack, core clock
-     - −152.9 ps (a group's write table through the arbiter's push hazard and mux
-       into the share write queue)
-     - +60.6 ps (scrub write-back queue into the share write queue)
+     - +144.3 ps (scrub write-back queue into the share write queue)
+     - +125.7 ps (the same path)
    * - worst setup slack, receive clocks
-     - +286.9 ps (``rx_data_i`` to the delineation counter)
-     - +300.2 ps
+     - +336.7 ps (``rx_data_i`` to the delineation counter)
+     - +257.0 ps (``rx_data_i`` to the delineation offset)
    * - worst setup slack, crossings
-     - +254.8 ps (held marker fields into ``rd_ok``)
-     - +254.8 ps
+     - +254.6 ps (held marker fields into ``rd_ok``)
+     - +287.3 ps
    * - combinational port-to-port paths
-     - not listed, since the run stopped at the slack check
-     - from ``rst_ni`` only, 200 ps at most (:doc:`../interface`, Timing)
-   * - run time
-     - 36 minutes
-     - 31 minutes
+     - from ``rst_ni`` only, 244 ps at most (:doc:`../interface`, Timing)
+     - from ``rst_ni`` only, 181 ps at most
+   * - yosys run time
+     - 10 minutes
+     - about 10 minutes
+
+Two earlier runs at ``Groups`` = 3 missed the core clock, by 152.9 ps through the
+arbiter's push hazard comparators and then by 94.6 ps through its turn ask, which chained
+two groups' presented-push compares through one group's RMW queue. The push hazard is now
+registered from the next cycle's tables, and the ask is checked against both possible
+next RMW heads of a group.
 
 The falling-edge stage of the marker synchronizer is timed by default as a half-period
 path into the rising-edge retiming flop. It is not the worst path of either run.
@@ -131,49 +133,68 @@ flow's own sum of its steps, and memory its peak.
      - +45.2 / +245.3 ps
      - +9.5 / +19.5 ps
      - passes: 0 DRC violations, 12 minutes, 2.3 GB
-   * - ``xsched``
-     - 4,096-cycle frames
-     - 5,201, 712 µm²
-     - +146.9 / +268.3 ps
-     - +35.4 / +14.1 ps
-     - passes: 0 DRC violations, 60 minutes, 2.5 GB, with the command phase of the
-       8-word record (its RTL file is unchanged since, the package's command-phase
-       constants are not)
-   * - ``arb``
-     - 3 groups
-     - 11,300, 1,507 µm²
-     - −66.9 / +175.3 ps
-     - 0.0 / 0.0 ps
-     - fails setup at WC: a group's table address through the hazard comparators to
-       ``push_blocked``. 0 DRC violations, 69 minutes, 4.0 GB. RTL before the turn-ask
-       fix
    * - ``share``
      - 2^13 words, one macro per bank
-     - 22,481 after synthesis
-     - not reached
-     - not reached
-     - the detailed router was killed for lack of memory (13.5 GB at the peak, beside the
-       link run) after 45 minutes, at 90% of its first pass
+     - 28,150, 16,840 µm²
+     - +3.8 / +238.6 ps
+     - +73.5 / +12.5 ps
+     - passes: 0 DRC violations, 69 minutes, 14.2 GB, run beside small layouts only
+   * - ``xsched``
+     - 4,096-cycle frames
+     - 5,313, 731 µm²
+     - +127.6 / +272.1 ps
+     - +21.8 / +16.3 ps
+     - passes: 0 DRC violations, 13 minutes, 2.2 GB
    * - ``frame``
      - 4,096-cycle frames
-     - 8,196, 985 µm²
-     - +205.7 / +366.1 ps
-     - +29.7 / +18.2 ps
-     - passes: 0 DRC violations, 21 minutes, 3.2 GB
-   * - ``scx``, ``fault``, ``regs``, ``scrub``
+     - 8,310, 994 µm²
+     - +146.2 / +366.1 ps
+     - +29.8 / +18.1 ps
+     - passes: 0 DRC violations, 18 minutes, 2.9 GB
+   * - ``regs``
      - 4,096-cycle frames
-     - ``scx`` 56,817 after synthesis
+     - 19,456, 2,452 µm²
+     - +202.7 / +318.3 ps
+     - +37.2 / +41.5 ps
+     - passes: 0 DRC violations, 39 minutes, 6.1 GB, on the RTL before the output of the
+       coming frame's accusation threshold was added (one assignment)
+   * - ``arb``
+     - 3 groups
+     - 13,945, 1,835 µm²
+     - +3.0 / +203.7 ps
+     - 0.0 / −3.7 ps
+     - fails hold at BC by 3.7 ps from ``push_blocked_q`` to its output port, which the
+       flow's hold repair left, after the registered hazard and turn ask took the setup
+       miss of the first run (−66.9 ps). 0 DRC violations, 53 minutes, 5.1 GB
+   * - ``scrub``
+     - 4,096-cycle frames, 2^13 words
+     - 4,505, 599 µm²
+     - −39.2 / +200.4 ps
+     - +22.2 / +23.7 ps
+     - fails setup at WC by 39.2 ps from ``res_tx_slot_i`` to ``wb_lost_o``, an
+       input-to-output path that pays both port budgets, after the registered stamp took
+       the first run's −149.0 ps. 0 DRC violations, 13 minutes, 2.0 GB
+   * - ``fault``
+     - 4,096-cycle frames
+     - 11,478, 1,533 µm²
+     - −350.6 / +59.7 ps
+     - 0.0 / 0.0 ps
+     - fails setup at WC from ``accuse_threshold_i`` to the health word output, on the RTL
+       before the health word was registered. The run on the final RTL was not finished
+       when these figures were taken
+   * - ``scx``
+     - 4,096-cycle frames
+     - 56,817 after synthesis
      -
      -
-     - started late on the final RTL of these units and not finished when these figures
-       were taken (``scx`` in detailed routing, ``regs`` in the flow, ``fault`` and
-       ``scrub`` queued)
+     - not finished: the detailed router was killed for lack of memory twice, at 12.4 and
+       16.3 GB, beside other runs
    * - ``axi``
      - one group, no memory
      - not run
      -
      -
-     - taken to the floorplan only (+5.2 ps with ideal clocks, an earlier RTL)
+     - queued behind the fault run
 
 A layout of the whole block is beyond the memory of the shared machine (about 18 GB for
 60,000 cells).
