@@ -97,7 +97,7 @@ the slow corner before placement, with ideal clocks and no wires.
      - from ``rst_ni`` only, 181 ps at most
    * - yosys run time
      - 10 minutes
-     - about 10 minutes
+     - 7 minutes
 
 Two earlier runs at ``Groups`` = 3 missed the core clock, by 152.9 ps through the
 arbiter's push hazard comparators and then by 94.6 ps through its turn ask, which chained
