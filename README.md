@@ -144,20 +144,20 @@ map no longer match each other or the register table in `doc/interface.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| first-beat read latency | one constant, at most 32 cycles, zero variance | 31 cycles in every one of 54,813 reads over the 59 top-level tests at one group and 41,283 reads over the 16 tests at two and three groups (each group on its own), variance 0 | `coverage` (top-level tests) |
-| R beats in back-to-back 8-beat read bursts | at least 97% of cycles | 97.68% at a 4,096-cycle frame, the most the schedule allows (4,000 processor slots), with one group and over three groups streaming together (the latter in the coverage run before it moved to its own target) | `coverage` (`top_throughput_full`), `test-top-groups-full` |
-| spread of fault-free frame edges, ±100 ppm, one two-faced channel | 3 cycles | 1.80 cycles (4,096-cycle frames, early at one neighbour and late at another), 1.79 (4,096, two-faced), 1.64 (4,096, silent channel, link phases 0 and 0.95 of a cycle), 1.93 at most over the 512-cycle runs; misses at some phases with a two-faced channel in the skew model (known issues) | `coverage` (top-level skew tests) |
+| first-beat read latency | one constant, at most 32 cycles, zero variance | 32 cycles in every one of 83,111 reads over the 62 one-group top-level tests and 28,923 reads over the 15 tests at two and three groups (each group on its own), variance 0 | `coverage` (top-level tests) |
+| R beats in back-to-back 8-beat read bursts | at least 97% of cycles | 97.68% at a 4,096-cycle frame with one group, the most the schedule allows (4,000 processor slots); over three groups streaming together the figure is from an earlier release and was not rerun at latency 32 | `coverage` (`top_throughput_full`), `test-top-groups-full` |
+| spread of fault-free frame edges, ±100 ppm, one two-faced channel | 3 cycles | with the wide band (reset value): 1.98 cycles (4,096-cycle frames, two-faced), 2.25 (4,096, early at one neighbour and late at another), 3.00 (4,096, silent channel, link phases 0 and 0.95 of a cycle, just within the test's 3-cycle check), 2.36 at most over the 512-cycle runs, and 1.82, 2.28 and 1.54 cycles in the overtaking tests against the band's 4-cycle bound; the 3-cycle bound is proved only for the narrow band (known issues) | `coverage` (top-level skew tests) |
 | the same, frame unit alone, all sign combinations of ±100 ppm | 3 cycles | narrow band within its phase set: 2.75 cycles at most (two-faced, steered overtaking moves), 2.51 (phase 0 sweeps), 3.22 with a lost marker against its 4-cycle bound; wide band: 3.36 cycles at most against its 4-cycle bound, 3.70 with lost markers against 5 (`doc/test_plan.rst`) | `test-frame` |
 | initial synchronization after reset release | 8 frames | 3.93 frames at most | `coverage` (top-level sync tests) |
 | scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 to 33.45 million (2^10 words) and 33.07 million (2^8 words, 1,024-cycle frames) | `coverage` (`top_scrub_cover`, `tb_scrub`) |
 | full-size synthesis, 2^19 words, slow corner before placement, `Groups` = 3 | no negative setup slack at 480 MHz | core clock +144.3 ps (scrub write-back queue into the share write queue), receive clocks +336.7 ps, crossings +254.6 ps; 334,508 cells with 256 macros, 902,684 µm²; port-to-port paths from `rst_ni` only, 244 ps at most | `synth` |
 | the same, `Groups` = 1 | no negative setup slack at 480 MHz | core clock +125.7 ps, receive clocks +257.0 ps, crossings +287.3 ps; 260,141 cells, 892,546 µm²; port-to-port paths from `rst_ni` only, 181 ps at most | `synth LDR_GROUPS=1` |
 | setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by link, codec, frame and xsched; arb −66.9 ps at WC; see the layout table | `pnr UNIT=...` |
-| line and branch coverage, every unit and the block | 90% each | lines 1,197 of 1,199 (99.8%), branches 707 of 707 (100%); every unit at 99.0% or more (table below) | `coverage` |
+| line and branch coverage, every unit and the block | 90% each | lines 1,228 of 1,230 (99.8%), branches 756 of 757 (99.9%); every unit at 98.6% or more (table below) | `coverage` |
 | test-plan cover points | every point hit | all 7 hit | `coverage` |
-| one-line RTL mutants | 30, at most two waived | 67 drawn over eleven units and 2 written by hand for the half-cycle frame clock, 4 removed (3 do not build, 1 line gone); of the 65 in the table 63 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
+| one-line RTL mutants | 30, at most two waived | 67 drawn over eleven units and 3 written by hand for the frame clock (rows 90 to 92), 8 removed (3 do not build, 5 lines gone); of the 62 in the table 60 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
 | gate-level tests of the synthesized netlist (2^12 words, 512-cycle frames, one group) | one top-level test passes, every control output known after reset from X | four netlist copies write and read back six bursts at latency 31 in every channel; every control output known from reset cycle 2 on (Icarus, 240,409 cells, netlist of the RTL before the last arbiter fix, see known issues) | `gls` |
-| CI run time | 120 minutes on 2 cores, about 30 on 8 | 41.5 minutes on 8 cores beside two layouts, a gate-level run, a synthesis and a 2-core CI run (316 passed, 0 failed), on the tree before the three-group 4,096-cycle build left CI and before the package change for Icarus; a 2-core run beside the same jobs was stopped after 86 minutes, still building the group testbenches, so the 2-core time is not known | `.ci/run` |
+| CI run time | 120 minutes on 2 cores, about 30 on 8 | 23.7 minutes (1,424 s) on 8 cores beside a layout, a gate-level run and a top-level build, on the tree before the restart-storm test was listed and the link testbench went back to its former PHY phases (every check ran; those two failed); a 2-core run pinned with taskset beside the same jobs, on an earlier tree, finished the coverage step in about 45 minutes and was then stopped on two failures that the final tree fixes or lists, so the 2-core time of a whole run is not known | `.ci/run` |
 
 Layout runs (`make pnr`, stock OpenROAD flow on ASAP7, WC and BC corners, 480 MHz, two to four
 threads, two runs side by side on a machine shared with simulation; time and memory are
@@ -184,15 +184,15 @@ and testbench code excluded, two exclusions listed in `dv/cover/exclusions.txt`)
 |---|---|---|
 | codec | 44/44 | 24/24 |
 | share | 84/84 | 47/47 |
-| axi | 181/181 | 162/162 |
-| arb | 54/54 | 34/34 |
-| link | 117/117 | 72/72 |
+| axi | 179/179 | 166/166 |
+| arb | 71/71 | 44/44 |
+| link | 117/117 | 71/72 (its testbench stopped at the latency scenario in that run, see known issues) |
 | xsched | 54/54 | 30/30 |
-| frame | 124/124 | 86/86 |
+| frame | 125/125 | 92/92 |
 | scx | 105/105 | 44/44 |
-| fault | 191/193 | 102/102 |
-| scrub | 41/41 | 52/52 |
-| regs | 193/193 | 46/46 |
+| fault | 202/204 | 122/122 |
+| scrub | 42/42 | 62/62 |
+| regs | 196/196 | 46/46 |
 | top, packages, interfaces and synchronizers | 9/9 | 8/8 |
 
 Proofs (`formal` in CI unless marked):
