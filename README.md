@@ -157,7 +157,7 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | test-plan cover points | every point hit | all 7 hit | `coverage` |
 | one-line RTL mutants | 30, at most two waived | 67 drawn over eleven units and 3 written by hand for the frame clock (rows 90 to 92), 8 removed (3 do not build, 5 lines gone); of the 62 in the table 60 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
 | gate-level tests of the synthesized netlist (2^12 words, 512-cycle frames, one group) | one top-level test passes, every control output known after reset from X | four netlist copies write and read back six bursts at latency 31 in every channel; every control output known from reset cycle 2 on (Icarus, 240,409 cells, netlist of the RTL before the last arbiter fix, see known issues) | `gls` |
-| CI run time | 120 minutes on 2 cores, about 30 on 8 | 23.7 minutes (1,424 s) on 8 cores beside a layout, a gate-level run and a top-level build, on the tree before the restart-storm test was listed and the link testbench went back to its former PHY phases (every check ran; those two failed); a 2-core run pinned with taskset beside the same jobs, on an earlier tree, finished the coverage step in about 45 minutes and was then stopped on two failures that the final tree fixes or lists, so the 2-core time of a whole run is not known | `.ci/run` |
+| CI run time | 120 minutes on 2 cores, about 30 on 8 | 23.7 minutes (1,424 s) on 8 cores beside a layout, a gate-level run and a top-level build, on the tree before the restart-storm test was listed and the link testbench went back to its former PHY phases, in which those two failed and every other check passed; a 2-core run pinned with taskset beside the same jobs, on an earlier tree, finished the coverage step in about 45 minutes and was then stopped on two failures that the final tree fixes or lists, so the 2-core time of a whole run is not known | `.ci/run` |
 
 Layout runs (`make pnr`, stock OpenROAD flow on ASAP7, WC and BC corners, 480 MHz, two to four
 threads, two runs side by side on a machine shared with simulation; time and memory are
