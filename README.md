@@ -155,7 +155,7 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by link, codec, frame and xsched; arb −66.9 ps at WC; see the layout table | `pnr UNIT=...` |
 | line and branch coverage, every unit and the block | 90% each | lines 1,228 of 1,230 (99.8%), branches 756 of 757 (99.9%); every unit at 98.6% or more (table below) | `coverage` |
 | test-plan cover points | every point hit | all 7 hit | `coverage` |
-| one-line RTL mutants | 30, at most two waived | 67 drawn over eleven units and 3 written by hand for the frame clock (rows 90 to 92), 8 removed (3 do not build, 5 lines gone); of the 62 in the table 60 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
+| one-line RTL mutants | 30, at most two waived | 67 drawn over eleven units and 3 written by hand for the half-cycle marker codes and the frame clock's band (rows 90 to 92), 8 removed (3 do not build, 5 lines gone); of the 62 in the table 60 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
 | gate-level tests of the synthesized netlist (2^12 words, 512-cycle frames, one group) | one top-level test passes, every control output known after reset from X | four netlist copies write and read back six bursts at latency 31 in every channel; every control output known from reset cycle 2 on (Icarus, 240,409 cells, netlist of the RTL before the last arbiter fix, see known issues) | `gls` |
 | CI run time | 120 minutes on 2 cores, about 30 on 8 | 23.7 minutes (1,424 s) on 8 cores beside a layout, a gate-level run and a top-level build, on the tree before the restart-storm test was listed and the link testbench went back to its former PHY phases, in which those two failed and every other check passed; a 2-core run pinned with taskset beside the same jobs, on an earlier tree, finished the coverage step in about 45 minutes and was then stopped on two failures that the final tree fixes or lists, so the 2-core time of a whole run is not known | `.ci/run` |
 
@@ -202,10 +202,10 @@ Proofs (`formal` in CI unless marked):
 | decoder, random mode | any single symbol error in any of the four codewords corrected and its channel named, all data and error values free | unbounded (k-induction, 5 steps) | `formal-codec` |
 | decoder, erasure mode | erased symbol rebuilt, any further error flagged, never miscorrected, all four codewords, all data free | unbounded (k-induction, 5 steps) | `formal-codec` |
 | exchange | agreement among fault-free channels and validity, one unconstrained channel, 4-bit payloads | unbounded | `formal-scx` |
-| frame skew | edges of fault-free channels stay within 3 cycles, frame-by-frame model with the RTL slack logic and an independent phase per link direction in 1/64-cycle steps | unbounded (abc pdr): every phase with a silent fourth channel, phases up to 6/64 past a half-cycle step with a two-faced one; a bounded run finds the miss at 7/64 | `formal-frame` |
-| frame clock RTL | locked rule, held codes, marker and frame count of one channel | unbounded (8-step induction), 512 and 4,096-cycle frames | `formal-frame` |
+| frame skew | edges of fault-free channels stay within the bound of the band in use, frame-by-frame model with the RTL slack logic and an independent phase per link direction in 1/64-cycle steps | unbounded (abc pdr): wide band 4 cycles at phases 0 to 31/64 with a silent or two-faced fourth channel; narrow band 3 cycles at every phase with a silent one and up to 6/64 with a two-faced one; with one lost fault-free marker 5 (wide) and 4 (narrow) cycles, composed by hand with a one-frame BMC step for losses at most once in 9 and 65 frames; a BMC run finds the narrow band's fault near half a cycle (`narrow_twofaced_limit`, expected to fail) | `formal-frame` |
+| frame clock RTL | locked rule in either band (band free every cycle), held codes, marker and frame count of one channel | unbounded (8-step induction), 512 and 4,096-cycle frames | `formal-frame` |
 | link marker delivery | one marker a frame, fields as sent, fixed delay | bounded, 24 steps (16-cycle frames) | `formal-link-marker` |
-| read latency | every accepted read's first beat exactly `ReadLatency` slots after AR, RREADY and flush free, at a 10-beat R buffer, 4 outstanding bursts, 4-beat bursts and a 3-slot result delay (latency 5), sizes that take the same RTL paths as the package sizes; a cover reaches a full R-buffer turnover under backpressure, then a flush and a new read, at step 24 | unbounded (1-step induction, 40 s with the cover); at the package sizes bounded, 35 steps (`formal-axi-full`, outside CI, 16 minutes) | `formal-axi` |
+| read latency | every accepted read's first beat exactly `ReadLatency` slots after AR, RREADY and flush free, at a 9-beat R buffer, 4 outstanding bursts, 4-beat bursts and a 3-slot result delay (latency 5), sizes that take the same RTL paths as the package sizes; a cover reaches a full R-buffer turnover under backpressure, then a flush and a new read, at step 23 | unbounded (1-step induction); at the package sizes bounded, 36 steps (`formal-axi-full`, outside CI, 12 minutes) | `formal-axi` |
 | read-path invariants | the lemmas the latency argument uses, package sizes, RREADY and flush free | unbounded (1-step induction, 27 minutes) | `formal-axi-prove` (outside CI) |
 | fault policy | agreed outputs independent of local errors (two copies) | unbounded | `formal-fault` |
 | processing groups | at 2 groups: one group per processor slot, grants only to requesters, the turn passes within the bound, a presented push held until taken, no push taken on another group's RMW in flight, no RMW read started on another group's presented push or RMW in flight | unbounded (abc pdr) | `formal-arb` |
