@@ -123,8 +123,9 @@ plain `make test` runs the same tests without coverage and is not part of CI. Ev
 parallel job count follows the core count.
 
 Outside CI: `make formal-axi-prove` (the read-path invariants by induction at the
-package sizes, 27 minutes), `make formal-axi-full` (the latency property at the package
-sizes, bounded, 16 minutes), `make model` (the Murphi protocol models, among them the
+package sizes, 4 minutes), `make formal-axi-full` (the latency property at the package
+sizes, bounded, 12 minutes), `make frame-overtake-old` (the overtaking run that must exceed
+4 cycles on a frame clock without the band setting, so it fails on this RTL), `make model` (the Murphi protocol models, among them the
 write path of two processing groups), `make synth` (full-size synthesis at `Groups` = 3
 with setup slack per clock; `LDR_GROUPS=1` for one group), `make pnr UNIT=...` (one unit
 through the whole flow and the report check, for link, axi, arb, share, codec, xsched,
