@@ -245,13 +245,13 @@ Proofs (`formal` in CI unless marked):
   its induction did not close (stopped after 15 minutes with bitwuzla). The invariants
   it rests on are proved by induction at the package sizes outside CI. The concurrent
   form of the property runs in every top-level test.
-- Layout is incomplete. The link, codec, frame and xsched layouts pass (xsched with the
-  command phase of the 8-word record). The arbiter misses setup by 66.9 ps at WC through
-  its push hazard comparators, in its first run and on the RTL before its last fix. The
-  share array's first run lost its detailed router to the memory limit beside another
-  layout, the exchange, fault policy, registers and scrubber started too late to
-  finish, and the AXI front end was not laid out. Hold is not checked on
-  the paths between the receive clocks and the core clock.
+- Layout is incomplete. The link, codec, share, xsched, frame and registers layouts pass
+  (the registers on the RTL before its output of the coming frame's accusation threshold).
+  After two runs each, the arbiter fails hold at BC by 3.7 ps on a register-to-port path
+  and the scrubber fails setup at WC by 39.2 ps on an input-to-output path. The fault
+  policy's run on its final RTL and the AXI front end's run were not finished, and the
+  exchange's detailed router was killed for lack of memory twice beside other runs. Hold
+  is not checked on the paths between the receive clocks and the core clock.
 - The vote of the agreed settings is timed only in the full-size synthesis runs, which
   have ideal clocks and no wires.
 - The gate-level netlist is of the RTL before the last arbiter fix, which by its design
