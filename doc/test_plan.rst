@@ -64,7 +64,7 @@ These checks run in every test.
      - R beats, B responses and AR, AW and W handshakes are identical, cycle for cycle,
        in every compared channel
    * - first-beat latency
-     - RVALID of a burst's first beat is high exactly 31 cluster cycles after its AR
+     - RVALID of a burst's first beat is high exactly 32 cluster cycles after its AR
        handshake, or in the cycle after the previous beat's handshake when RREADY
        held that beat
    * - beat plan
@@ -222,7 +222,7 @@ into report slices, the command and accusation rules and the scrub pointer.
        excluded in the agreed health words
    * - ``top_burst_split_stream``
      - ``top_burst_split`` with stream traffic running
-     - beat plan, latency 31
+     - beat plan, latency 32
    * - ``top_ctrl_crc``
      - one CRC error on a marker, a slack flit and a beacon, under reads with a
        corrupted share in a third channel
@@ -395,7 +395,7 @@ reference for its decisions, and the marker times of the frame monitor give the 
    * - ``top_review_phy_repeat``, ``top_review_phy_drop``
      - 700 reads of 1 to 8 beats, and in mid-frame one PHY repeats one flit (its delay
        grows by one cycle) or drops one (a delay of one cycle set earlier is taken back)
-     - every read at latency 31 in every channel, nothing excluded. After a full report
+     - every read at latency 32 in every channel, nothing excluded. After a full report
        rotation the receiving channel reports on that link at least one and at most a
        frame of CRC errors, and no missing flit after a repeat or exactly one after a
        drop. No channel reports a symbol error or any other link error
@@ -421,7 +421,7 @@ reference for its decisions, and the marker times of the frame monitor give the 
        150 reads and writes a frame in all four channels
      - edge spread of channels 0 to 2 at most 4 cycles in every frame, printed frame by
        frame with the order of channels 0 and 1, and every read of channels 0 to 2
-       against the model at latency 31 and in lockstep
+       against the model at latency 32 and in lockstep
    * - ``top_review_skew_overtake_step``
      - as above with the recovered clocks 0.45 to 0.49 cycle behind
      - as above
@@ -631,7 +631,7 @@ a read has one allowed value for each order the arbiter may choose.
 
 Beyond the common checks, every group test compares the R beats, B responses and
 request handshakes of every group across the compared channels, and checks the
-first-beat latency of 31 cycles for each group separately.
+first-beat latency of 32 cycles for each group separately.
 
 .. list-table::
    :header-rows: 1
@@ -650,11 +650,11 @@ first-beat latency of 31 cycles for each group separately.
    * - ``top_groups_rready_low``
      - group 1 holds RREADY low for four frames while the others stream
      - group 1 starts no burst once its credits are spent, the other groups take the
-       processor slots of a whole frame within one burst, latency 31 in every group
+       processor slots of a whole frame within one burst, latency 32 in every group
    * - ``top_groups_write_storm``
      - the last group sends back-to-back 16-beat writes, a third of them partial, while
        the others stream reads
-     - latency 31 in the reading groups, every stormed word read back by every group
+     - latency 32 in the reading groups, every stormed word read back by every group
    * - ``top_groups_pairs``
      - for each ordered pair of groups, full and full, full and partial, partial and
        full, partial and partial, read and full, and read and partial on one word, the
@@ -848,8 +848,8 @@ Coverage run of all top-level tests on their fixed seeds, with the bound checker
      - measured
      - target
    * - first-beat latency
-     - 31 cluster cycles in every one of 54,813 reads at one group and 41,283 at two and
-       three groups, each group on its own, variance 0
+     - 32 cluster cycles in every one of 83,111 reads at one group and 28,923 at two and
+       three groups, each group on its own, variance 0 (31 before the release point moved)
      - one constant of at most 32, variance 0
    * - R beats per active cycle, frame 4096
      - 97.68% over 3 whole frames, equal to the schedule's processor slots
