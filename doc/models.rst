@@ -123,7 +123,7 @@ Sizes:
 * three entries per bank queue and three queue ports (AXI, scrub, rebuild);
 * two RMWs in flight;
 * an exchange latency of 3 slots from read request to decoded word, where the design
-  has 29.
+  has 30.
 
 Every byte holds the sequence number of the burst that last wrote it, and a reference
 copy of each word applies the bursts in AXI order as they are pushed. The model checks:
@@ -175,7 +175,7 @@ Decisions
 Left out
 ~~~~~~~~
 
-* The exchange latency is 3 slots instead of 29, so at most two RMWs and one write-back
+* The exchange latency is 3 slots instead of 30, so at most two RMWs and one write-back
   of each kind overlap.
 * One word per bank, so the order of different words within one bank queue is not
   exercised.

@@ -2,7 +2,7 @@
 const
   NumWords: 2;            -- word w sits in bank w
   NumBursts: 3;           -- write bursts per run, sequence numbers 1..NumBursts
-  ExchangeLatency: 3;     -- read request to decoded word, 29 slots in the design
+  ExchangeLatency: 3;     -- read request to decoded word, 30 slots in the design
   QueueDepth: 3;          -- entries per bank
   QueuePorts: 3;          -- AXI, scrub and rebuild pushes per slot
   RmwSlots: 2;            -- RMWs in flight

@@ -3,7 +3,7 @@ const
   NumGroups: 2;
   NumWords: 2;
   NumWrites: 2;           -- one full and one partial write per group
-  RmwLatency: 3;          -- slot grant to merged word, about 30 slots in the design
+  RmwLatency: 3;          -- slot grant to merged word, about 31 slots in the design
   WritebackLatency: 3;    -- write-back read request to its push
   NumWritebacks: 1;       -- scrub or rebuild write-backs per run
   CheckRestart: false;    -- a restart run is made on its own
