@@ -157,7 +157,7 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | line and branch coverage, every unit and the block | 90% each | lines 1,228 of 1,230 (99.8%), branches 756 of 757 (99.9%); every unit at 98.6% or more (table below) | `coverage` |
 | test-plan cover points | every point hit | all 7 hit | `coverage` |
 | one-line RTL mutants | 30, at most two waived | 67 drawn over eleven units and 3 written by hand for the half-cycle marker codes and the frame clock's band (rows 90 to 92), 8 removed (3 do not build, 5 lines gone); of the 62 in the table 60 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
-| gate-level tests of the synthesized netlist (2^12 words, 512-cycle frames, one group) | one top-level test passes, every control output known after reset from X | four netlist copies write and read back six bursts at latency 31 in every channel; every control output known from reset cycle 2 on (Icarus, 240,409 cells, netlist of the RTL before the last arbiter fix, see known issues) | `gls` |
+| gate-level tests of the synthesized netlist (2^12 words, 512-cycle frames, one group) | one top-level test passes, every control output known after reset from X | not measured on the final RTL: its netlist (242,394 cells) was synthesized, and the four-copy Icarus run had not finished after 50 minutes beside other jobs when these figures were taken. The last passing run was of the previous release's RTL at latency 31 | `gls` |
 | CI run time | 120 minutes on 2 cores, about 30 on 8 | 23.7 minutes (1,424 s) on 8 cores beside a layout, a gate-level run and a top-level build, on the tree before the restart-storm test was listed and the link testbench went back to its former PHY phases, in which those two failed and every other check passed; a 2-core run pinned with taskset beside the same jobs, on an earlier tree, finished the coverage step in about 45 minutes and was then stopped on two failures that the final tree fixes or lists, so the 2-core time of a whole run is not known | `.ci/run` |
 
 Layout runs (`make pnr`, stock OpenROAD flow on ASAP7, WC and BC corners, 480 MHz, two to four
@@ -254,11 +254,10 @@ Proofs (`formal` in CI unless marked):
   is not checked on the paths between the receive clocks and the core clock.
 - The vote of the agreed settings is timed only in the full-size synthesis runs, which
   have ideal clocks and no wires.
-- The gate-level netlist is of the RTL before the last arbiter fix, which by its design
-  changes nothing at one group but was not simulated as a netlist. The Icarus steps of
-  `make gls` were run by hand on that netlist after the package change that lets Icarus
-  read it. The gate-level tests run in Icarus on a testbench of their own, because
-  Verilator did not finish elaborating four netlists.
+- The gate-level tests have not been run on a netlist of the final RTL (its four-copy
+  Icarus run had not finished when these figures were taken), so the latency of 32 and
+  the new registers are simulated as RTL only. The gate-level tests run in Icarus on a
+  testbench of their own, because Verilator did not finish elaborating four netlists.
 - The decoder proofs with two or more erasures and with double errors did not finish
   within six minutes. These cases are covered by the codec testbench.
 - A data flit's CRC coset follows its slot modulo 4, so a net slip of four flits, or a
