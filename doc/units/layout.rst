@@ -203,13 +203,13 @@ Gate-level simulation
 ---------------------
 
 ``make gls`` synthesizes the block at 2^12 words, 512-cycle frames and one group
-(240,409 cells, four macros) and runs two tests on that netlist in Icarus:
+(242,394 cells with four macros on the final RTL) and runs two tests on that netlist in Icarus:
 
 * ``ldr_gls_top`` (``dv/gls``) wires four copies of the netlist through the PHY models,
   with core clocks up to 100 ppm apart. After the clusters are released each channel
   writes six four-beat bursts, waits for every B response and reads them back to back.
   It checks every beat against the written pattern, OKAY responses, IDs and RLAST, and
-  a first beat exactly ``ReadLatency`` (31) cluster cycles after its AR handshake, the
+  a first beat exactly ``ReadLatency`` (32) cluster cycles after its AR handshake, the
   same in every channel. The same testbench passes on the RTL.
 * ``ldr_gls_reset`` starts one copy from unknown state (every flop and macro output X)
   with all inputs driven and holds reset for 20 cycles. Every ready, valid, reset,
