@@ -228,13 +228,9 @@ Four copies are simulated in Icarus rather than Verilator, because Verilator had
 finished elaborating the four netlists after 30 minutes. Icarus runs at a few cycles per
 second on four copies, so the test is kept to one short write and read sequence.
 
-Both tests passed on a netlist synthesized by ``make gls`` from the RTL as it stood before
-the last fix of the arbiter's turn ask. That fix changes nothing in a one-group build,
-since the new output of the AXI front end is read only by the arbiter at two or three
-groups, but no netlist of it was simulated. The Icarus steps of ``make gls`` stopped on
-that tree, because Icarus cannot read a packed array constant or a named assignment
-pattern in the package. The package now gives the data cosets as a function and the
-settings reset as a concatenation, with the same values, and the two Icarus steps were
-then run by hand on the same netlist: ``ldr_gls_top`` passed in 21.5 minutes and
-``ldr_gls_reset`` in 3.0 minutes, with every control output known from reset cycle 2 to
-cycle 1,219.
+Both tests passed on a netlist of the previous release's RTL, at a latency of 31
+(``ldr_gls_top`` in 21.5 minutes, ``ldr_gls_reset`` in 3.0 minutes, every control output
+known from reset cycle 2 to cycle 1,219). On the final RTL ``make gls`` synthesized the
+netlist above, and its four-copy run had not finished after 50 minutes on a machine
+loaded with layouts and CI runs when these figures were taken, so no netlist of the final
+RTL has been simulated.
