@@ -180,8 +180,8 @@ flow's own sum of its steps, and memory its peak.
      - −350.6 / +59.7 ps
      - 0.0 / 0.0 ps
      - fails setup at WC from ``accuse_threshold_i`` to the health word output, on the RTL
-       before the health word was registered. The run on the final RTL was not finished
-       when these figures were taken
+       before the health word was registered. The run on the final RTL stopped at global
+       routing when the disk filled up
    * - ``scx``
      - 4,096-cycle frames
      - 56,817 after synthesis
@@ -194,7 +194,7 @@ flow's own sum of its steps, and memory its peak.
      - not run
      -
      -
-     - queued behind the fault run
+     - stopped when the disk filled up
 
 A layout of the whole block is beyond the memory of the shared machine (about 18 GB for
 60,000 cells).
