@@ -154,11 +154,11 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | full-size synthesis, 2^19 words, slow corner before placement, `Groups` = 3 | no negative setup slack at 480 MHz | core clock +144.3 ps (scrub write-back queue into the share write queue), receive clocks +336.7 ps, crossings +254.6 ps; 334,508 cells with 256 macros, 902,684 µm²; port-to-port paths from `rst_ni` only, 244 ps at most | `synth` |
 | the same, `Groups` = 1 | no negative setup slack at 480 MHz | core clock +125.7 ps, receive clocks +257.0 ps, crossings +287.3 ps; 260,141 cells, 892,546 µm²; port-to-port paths from `rst_ni` only, 181 ps at most | `synth LDR_GROUPS=1` |
 | setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by link, codec, frame and xsched; arb −66.9 ps at WC; see the layout table | `pnr UNIT=...` |
-| line and branch coverage, every unit and the block | 90% each | lines 1,228 of 1,230 (99.8%), branches 756 of 757 (99.9%); every unit at 98.6% or more (table below) | `coverage` |
+| line and branch coverage, every unit and the block | 90% each | lines 1,228 of 1,230 (99.8%), branches 757 of 757 (100%); every unit at 99.0% or more (table below) | `coverage` |
 | test-plan cover points | every point hit | all 7 hit | `coverage` |
 | one-line RTL mutants | 30, at most two waived | 67 drawn over eleven units and 3 written by hand for the half-cycle marker codes and the frame clock's band (rows 90 to 92), 8 removed (3 do not build, 5 lines gone); of the 62 in the table 60 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
 | gate-level tests of the synthesized netlist (2^12 words, 512-cycle frames, one group) | one top-level test passes, every control output known after reset from X | not measured on the final RTL: its netlist (242,394 cells) was synthesized, and the four-copy Icarus run had not finished after 50 minutes beside other jobs when these figures were taken. The last passing run was of the previous release's RTL at latency 31 | `gls` |
-| CI run time | 120 minutes on 2 cores, about 30 on 8 | 23.7 minutes (1,424 s) on 8 cores beside a layout, a gate-level run and a top-level build, on the tree before the restart-storm test was listed and the link testbench went back to its former PHY phases, in which those two failed and every other check passed; a 2-core run pinned with taskset beside the same jobs, on an earlier tree, finished the coverage step in about 45 minutes and was then stopped on two failures that the final tree fixes or lists, so the 2-core time of a whole run is not known | `.ci/run` |
+| CI run time | 120 minutes on 2 cores, about 30 on 8 | 17.1 minutes (1,027 s) on 8 cores on the final tree from a clean clone, beside a gate-level Icarus run (547 passed, 0 failed, 1 known failure); a 2-core run pinned with taskset beside layouts and other CI runs, on an earlier tree, finished the coverage step in about 45 minutes and was then stopped on two failures that the final tree fixes or lists, so the 2-core time of a whole run is not known | `.ci/run` |
 
 Layout runs (`make pnr`, stock OpenROAD flow on ASAP7, WC and BC corners, 480 MHz, two to four
 threads, two runs side by side on a machine shared with simulation; time and memory are
@@ -187,7 +187,7 @@ and testbench code excluded, two exclusions listed in `dv/cover/exclusions.txt`)
 | share | 84/84 | 47/47 |
 | axi | 179/179 | 166/166 |
 | arb | 71/71 | 44/44 |
-| link | 117/117 | 71/72 (its testbench stopped at the latency scenario in that run, see known issues) |
+| link | 117/117 | 72/72 |
 | xsched | 54/54 | 30/30 |
 | frame | 125/125 | 92/92 |
 | scx | 105/105 | 44/44 |
