@@ -94,8 +94,7 @@ module ldr_phy_model
   // The simulator may take the right-hand side of a delayed nonblocking assignment when the
   // delay ends, and a delay of more than half a period would then show the level of the
   // next tx edge. With ExactPhase such an edge is scheduled from that next edge, as its
-  // opposite level. The link testbench still runs without it, because its marker latency
-  // check fails with it (see the README known issues).
+  // opposite level.
   realtime last_edge = -1.0;
 
   always @(tx_clk_i) begin

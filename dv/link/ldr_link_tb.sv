@@ -62,7 +62,9 @@ module ldr_link_tb;
       .tx_data_o (tx_data[1])
   );
 
-  ldr_phy_model u_phy0 (
+  ldr_phy_model #(
+      .ExactPhase(1'b1)
+  ) u_phy0 (
       .tx_clk_i  (clk[0]),
       .tx_data_i (tx_data[0]),
       .rx_clk_o  (rx_clk[1]),
@@ -70,7 +72,9 @@ module ldr_link_tb;
       .rx_data_o (rx_data[1])
   );
 
-  ldr_phy_model u_phy1 (
+  ldr_phy_model #(
+      .ExactPhase(1'b1)
+  ) u_phy1 (
       .tx_clk_i  (clk[1]),
       .tx_data_i (tx_data[1]),
       .rx_clk_o  (rx_clk[0]),
@@ -552,46 +556,107 @@ module ldr_link_tb;
   endtask
 
   // LATENCY SCENARIO
-  // Clocks 30 ppm apart sweep the receiver's phase while the frames stay aligned.
+  // Clocks 30 ppm apart sweep the receiver's phase while the frames stay aligned. The PHY
+  // phases of the two links are 0.24 cycles apart, so each receiver is checked on its own.
+  // Across both, the half-cycle code must be one offset plus floor(2 x), where x is the PHY
+  // phase less the receiver's frame skew, in cycles.
+  localparam real CodeEdgeGuard = 0.01;  // x this close to a half cycle may take either code
+
   task automatic run_latency();
     int lowest;
     int highest;
     int early_count;
     int samples[$];
+    int codes[$];
+    real skews[$];
+    real phase;
+    real delay;
+    real fraction;
+    int offset;
+    int offsets[int];
+    int total;
+    int compared;
+    int pooled_low;
+    int pooled_high;
 
     start(15.0, -15.0, 0.21, 0);
     wait_frames(300);
-    samples = {u_node1.arrive_latency, u_node0.arrive_latency};
-    if (samples.size() < 400) begin
-      $fatal(1, "only %0d marker arrivals measured", samples.size());
-    end
-    lowest  = samples[0];
-    highest = samples[0];
-    foreach (samples[i]) begin
-      if (samples[i] < lowest) lowest = samples[i];
-      if (samples[i] > highest) highest = samples[i];
-    end
-    $display("RESULT marker latency L = %0d cycles, spread %0d to %0d over %0d arrivals", lowest,
-             lowest, highest, samples.size());
-    if (highest - lowest > 1) begin
-      $fatal(1, "marker latency spread %0d..%0d is wider than one cycle", lowest, highest);
+    total = 0;
+    compared = 0;
+    pooled_low = 1000;
+    pooled_high = -1000;
+
+    for (int n = 0; n < 2; n++) begin
+      if (n == 0) begin
+        samples = u_node0.arrive_latency;
+        codes = u_node0.arrive_half_latency;
+        skews = u_node0.arrive_skew;
+        phase = u_phy1.phase / NominalPeriod;
+      end else begin
+        samples = u_node1.arrive_latency;
+        codes = u_node1.arrive_half_latency;
+        skews = u_node1.arrive_skew;
+        phase = u_phy0.phase / NominalPeriod;
+      end
+      if (samples.size() < 200 || codes.size() != samples.size() ||
+          skews.size() != samples.size()) begin
+        $fatal(1, "node %0d: %0d marker arrivals, %0d codes and %0d skews measured", n,
+               samples.size(), codes.size(), skews.size());
+      end
+      total += samples.size();
+
+      // whole cycles
+      lowest  = samples[0];
+      highest = samples[0];
+      foreach (samples[i]) begin
+        if (samples[i] < lowest) lowest = samples[i];
+        if (samples[i] > highest) highest = samples[i];
+      end
+      $display("RESULT node %0d, PHY phase %0.2f: marker latency %0d to %0d cycles, %0d arrivals",
+               n, phase, lowest, highest, samples.size());
+      if (highest - lowest > 1) begin
+        $fatal(1, "node %0d: marker latency spread %0d..%0d is wider than one cycle", n, lowest,
+               highest);
+      end
+      if (lowest < pooled_low) pooled_low = lowest;
+      if (highest > pooled_high) pooled_high = highest;
+
+      // half cycles, at most three codes and both sampling edges
+      lowest = codes[0];
+      highest = codes[0];
+      early_count = 0;
+      foreach (codes[i]) begin
+        if (codes[i] < lowest) lowest = codes[i];
+        if (codes[i] > highest) highest = codes[i];
+        if (codes[i] % 2 != 0) early_count++;
+      end
+      $display("RESULT node %0d: half cycles %0d to %0d, %0d of %0d on a falling edge", n, lowest,
+               highest, early_count, codes.size());
+      if (highest - lowest > 2 || early_count == 0 || early_count == codes.size()) begin
+        $fatal(1, "node %0d: half-cycle marker latency %0d..%0d with %0d falling-edge arrivals",
+               n, lowest, highest, early_count);
+      end
+
+      // code against PHY phase less frame skew
+      foreach (codes[i]) begin
+        delay = phase - skews[i];
+        fraction = 2.0 * delay - $floor(2.0 * delay);
+        if (fraction < 2.0 * CodeEdgeGuard || fraction > 1.0 - 2.0 * CodeEdgeGuard) continue;
+        offset = codes[i] - int'($floor(2.0 * delay));
+        if (offsets.exists(offset)) offsets[offset]++;
+        else offsets[offset] = 1;
+        compared++;
+      end
     end
 
-    // In half cycles the same sweep spans at most three codes, and needs both sampling edges.
-    samples = {u_node1.arrive_half_latency, u_node0.arrive_half_latency};
-    lowest = samples[0];
-    highest = samples[0];
-    early_count = 0;
-    foreach (samples[i]) begin
-      if (samples[i] < lowest) lowest = samples[i];
-      if (samples[i] > highest) highest = samples[i];
-      if (samples[i] % 2 != 0) early_count++;
+    $display("RESULT marker latency %0d to %0d cycles over both links and %0d arrivals",
+             pooled_low, pooled_high, total);
+    foreach (offsets[o]) begin
+      $display("RESULT half-cycle code floor(2 x) + %0d at %0d arrivals", o, offsets[o]);
     end
-    $display("RESULT marker latency in half cycles %0d to %0d, %0d of %0d on a falling edge",
-             lowest, highest, early_count, samples.size());
-    if (highest - lowest > 2 || early_count == 0 || early_count == samples.size()) begin
-      $fatal(1, "half-cycle marker latency %0d..%0d with %0d falling-edge arrivals", lowest,
-             highest, early_count);
+    if (compared < 400 || offsets.num() != 1) begin
+      $fatal(1, "%0d code offsets over %0d arrivals away from a half-cycle edge", offsets.num(),
+             compared);
     end
     if (u_node0.arrive_bad_fields + u_node1.arrive_bad_fields + u_node0.arrive_false +
         u_node1.arrive_false != 0) begin

@@ -157,6 +157,7 @@ module ldr_link_tb_node
   int unsigned arrive_count = 0;
   int          arrive_latency        [$];
   int          arrive_half_latency   [$];  // half cycles, less the early bit
+  real         arrive_skew           [$];  // own frame edge after the sender's, cycles
   int unsigned arrive_bad_fields = 0;
   int unsigned arrive_false = 0;
 
@@ -218,6 +219,12 @@ module ldr_link_tb_node
         if (marker.frame == FrameNumW'(frame)) begin
           arrive_latency.push_back(int'(cycle - 1 - last_edge_cycle));
           arrive_half_latency.push_back(2 * int'(cycle - 1 - last_edge_cycle) - int'(marker.early));
+          if (edge_time.exists(slot_key(Peer, frame, 0))) begin
+            arrive_skew.push_back((edge_time[slot_key(Node, frame, 0)] -
+                                   edge_time[slot_key(Peer, frame, 0)]) / NominalPeriod);
+          end else begin
+            $fatal(1, "node %0d: no frame edge of node %0d for frame %0d", Node, Peer, frame);
+          end
         end else begin
           fields_ok = 1'b0;
         end
