@@ -246,10 +246,13 @@ that link as missing for one frame.
 
 We measured the marker latency ``L`` from the sender's frame-edge cycle to
 ``marker.arrive`` at a receiver with an aligned frame and clocks 30 ppm apart, so that
-the phase sweeps. ``L`` is 17 cycles, and 18 at some phases. ``ldr_pkg::LinkCompReset``
-is 34 half cycles to match. In half cycles (twice the cycle less ``marker.early``) the same
-sweep must span at most three codes and show both values of ``marker.early``, which the
-latency run checks.
+the phase sweeps. ``L`` follows the recovered clock phase less the receiver's frame skew
+(``x``, in cycles). In half cycles (twice the cycle less ``marker.early``) the code is
+one offset plus ``floor(2x)``, so a link whose ``x`` sweeps one cycle spans three codes
+and one cycle of ``L``. At the testbench's phases of 0.37 and 0.61 ``L`` is 17 to 18 and
+18 to 19 cycles. ``ldr_pkg::LinkCompReset`` is 34 half cycles, which matches the shorter
+link. The latency run checks each receiver for at most one cycle and three codes with
+both values of ``marker.early``, and both receivers for the same offset.
 
 Link status
 -----------
@@ -311,7 +314,7 @@ The recovered clock phase adds up to one cycle to the receive steps.
      - 23 (no slot of margin)
      - 64 or more
    * - 5.82 cycles behind
-     - 11 (12 slots of margin)
+     - 12 (11 slots of margin)
      - 57
 
 The skew of 5.82 cycles is the frame clock's bound after a lost marker (5 cycles) plus the

@@ -288,14 +288,10 @@ Proofs (`formal` in CI unless marked):
   fault is detected but not always masked.
 - Under Verilator the PHY model loses half a cycle of any recovered-clock phase of half a
   cycle or more, because the simulator takes the right-hand side of a delayed nonblocking
-  assignment when the delay ends. The top-level testbench runs the model with
-  `ExactPhase`, which schedules such an edge from the next transmit edge. With it, the
-  link testbench's marker latency spread is 17 to 19 cycles against its 1-cycle check,
-  which was not explained in time, so the link testbench still runs the model without
-  it and its phases of 0.5 and 0.92 run half a cycle early. Its release margin runs at
-  ±5.82 cycles were also run once with `ExactPhase` and still release every slot at
-  D = 23 (0 and 11 slots of margin). Top-level
-  figures from earlier releases at phase 0.95 were measured at 0.45.
+  assignment when the delay ends. The top-level and link testbenches run the model with
+  `ExactPhase`, which schedules such an edge from the next transmit edge. The gate-level
+  testbench, which runs in Icarus, keeps the default. Top-level figures from earlier
+  releases at phase 0.95 were measured at 0.45.
 - The top-level skew cases approximate frame skew with PHY delays. Top-level tests run
   at 2^12 words. Verilator places no line coverage points on continuous assignments, so
   they count only through their conditional operators, and toggle coverage is not
