@@ -56,6 +56,7 @@ module ldr_frame_tb;
   longint                                link_phase_fs   [NumCh] [   NumCh];
   int                                    comp_step       [NumCh] [   NumCh];
   bit                                    comp_reset;
+  bit                                    exact_edges;
   real                                   phase_low;
   real                                   phase_high;
   bit                                    configured;
@@ -121,6 +122,7 @@ module ldr_frame_tb;
   bit                                    joining;
   longint                                join_release;
   real                                   join_frames;
+  int                                    join_frame;
   bit                                    join_done;
   bit                                    started_late;
   bit                                    stopped_late;
@@ -170,6 +172,7 @@ module ldr_frame_tb;
     if (!$value$plusargs("phaselow=%f", phase_low)) phase_low = 0.0;
     if (!$value$plusargs("phasehigh=%f", phase_high)) phase_high = phase_low;
     comp_reset = $test$plusargs("compreset");
+    exact_edges = $test$plusargs("exact");
     set_link_phases();
     for (int k = 0; k < NumCh; k++) begin
       ppm[k] = $urandom_range(200) - 100;
@@ -264,6 +267,7 @@ module ldr_frame_tb;
       $display("%s: link phase %0.3f past LINK_COMP, outside the wide band's proof", scenario,
                largest_phase());
     end
+    if (exact_edges) $display("%s: link model edges exact", scenario);
     if (steer) $display("%s: oscillators steered by the attack", scenario);
     if (drop_every > 0) $display("%s: a marker lost every %0d frames", scenario, drop_every);
   end
@@ -484,8 +488,16 @@ module ldr_frame_tb;
     end
 
     // EDGE RECORD
+    longint traced_edge;
+
     always @(posedge clk[k]) begin
       if (rst_n[k] && frame_edge[k]) begin
+        if (trace) begin
+          $display("%0.3f frames: channel %0d edge of frame %0d, %0d cycles on, state %0d",
+                   real'(prev_rise_fs[k]) / real'(frame_fs()), k, frame_num[k],
+                   cycle_index[k] - 1 - traced_edge, tx_state[k]);
+        end
+        traced_edge <= cycle_index[k] - 1;
         record_edge(k, int'(frame_num[k]), prev_rise_fs[k], cycle_index[k] - 1);
       end
     end
@@ -537,18 +549,35 @@ module ldr_frame_tb;
 
   // HALF-CYCLE EDGES
   // Index of the first clock edge of channel ch at or after time t, counted in half cycles from
-  // its first rising edge (rising edges even), and the time of that edge. Half a period is
-  // rounded down to whole femtoseconds, so the edges found run ahead of the clock by up to a
-  // femtosecond a cycle since the anchor.
+  // its first rising edge (rising edges even), and the time of that edge. By default half a
+  // period is rounded down to whole femtoseconds, so the edges found run ahead of the clock by
+  // up to a femtosecond a cycle since the anchor. With +exact the edges are those of the clock
+  // process, a rising edge every period and a falling one half a period, rounded down, later.
   function automatic longint half_edge(int ch, longint t, output longint at);
     int     a;
+    longint period;
     longint half;
     longint first;
+    longint cycles;
+    longint rest;
     a = (t >= anchor_fs[ch][0]) ? 0 : 1;
-    half = anchor_period[ch][a] / 2;
+    period = anchor_period[ch][a];
+    half = period / 2;
     first = 0;
-    if (t > anchor_fs[ch][a]) first = (t - anchor_fs[ch][a] + half - 1) / half;
-    at = anchor_fs[ch][a] + first * half;
+    if (exact_edges) begin
+      at = anchor_fs[ch][a];
+      if (t > anchor_fs[ch][a]) begin
+        cycles = (t - anchor_fs[ch][a]) / period;
+        rest = (t - anchor_fs[ch][a]) - cycles * period;
+        first = 2 * cycles;
+        if (rest > half) first += 2;
+        else if (rest > 0) first += 1;
+        at = anchor_fs[ch][a] + (first / 2) * period + ((first % 2 == 1) ? half : 0);
+      end
+    end else begin
+      if (t > anchor_fs[ch][a]) first = (t - anchor_fs[ch][a] + half - 1) / half;
+      at = anchor_fs[ch][a] + first * half;
+    end
     return 2 * anchor_cycle[ch][a] + first;
   endfunction
 
@@ -890,6 +919,31 @@ module ldr_frame_tb;
     return 1'b1;
   endfunction
 
+  task automatic check_join();
+    bit     complete;
+    int     frame;
+    longint joiner;
+    longint other;
+    if (join_frame < 0) return;
+    frame = join_frame;
+    void'(spread_of(frame, complete));
+    if (!complete) return;
+    joiner = edge_time[join_ch][frame];
+    other = edge_time[(join_ch + 1) % NumCh][frame];
+    join_frame = -1;
+    if ((joiner - other <= longint'(SpreadLimit * NominalFs))
+        && (other - joiner <= longint'(SpreadLimit * NominalFs))) begin
+      joining = 1'b0;
+      join_done = 1'b1;
+      join_frames = real'(joiner - join_release) / real'(frame_fs());
+      $display("%s: channel %0d rejoined at frame %0d, %0.2f frames after its reset release",
+               scenario, join_ch, frame, join_frames);
+      if (join_frames > real'(SyncLimitFrames)) begin
+        fail($sformatf("late join took %0.2f frames", join_frames));
+      end
+    end
+  endtask
+
   task automatic record_edge(int ch, int frame, longint edge_fs, longint cycle);
     real spread;
     bit  complete;
@@ -904,24 +958,14 @@ module ldr_frame_tb;
     last_frame[ch] = frame;
     if (!good[ch]) return;
 
+    // The joiner's edge may come before those of the others, so the frame is checked at
+    // whichever edge completes it.
     if (joining && (ch == join_ch)) begin
-      spread = spread_of(frame, complete);
-      if (complete && running[ch] && ($time > join_release)) begin
-        if ((edge_fs - edge_time[(ch + 1) % NumCh][frame] <= longint'(SpreadLimit * NominalFs))
-            && (edge_time[(ch + 1) % NumCh][frame] - edge_fs
-                <= longint'(SpreadLimit * NominalFs))) begin
-          joining = 1'b0;
-          join_done = 1'b1;
-          join_frames = real'(edge_fs - join_release) / real'(frame_fs());
-          $display("%s: channel %0d rejoined at frame %0d, %0.2f frames after its reset release",
-                   scenario, ch, frame, join_frames);
-          if (join_frames > real'(SyncLimitFrames)) begin
-            fail($sformatf("late join took %0.2f frames", join_frames));
-          end
-        end
-      end
+      if (running[ch] && ($time > join_release)) join_frame = frame;
+      check_join();
       return;
     end
+    if (joining) check_join();
 
     spread = spread_of(frame, complete);
     if (!complete) return;
@@ -982,6 +1026,7 @@ module ldr_frame_tb;
     checked_frames = 0;
     joining = 1'b0;
     join_done = 1'b0;
+    join_frame = -1;
     wait (configured);
 
     wait (synced);
