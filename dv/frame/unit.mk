@@ -11,6 +11,13 @@ FRAME_RUN := +verilator+rand+reset+2
 FRAME_CASES_512 := clean:1 clean:2 clean:3 clean:4 silent:5 silent:6 twofaced:7 twofaced:8 \
                    spread:9 circle:10 skewed:11 latejoin:12 latejoin_twofaced:13
 FRAME_CASES_4096 := circle:21 twofaced:22
+# Known failures of the start, scenario:band:seed at 512 cycles a frame with exact link model
+# edges. One channel locks early with the two-faced channel's help while the other two stay in
+# coarse mode a few cycles away from it, and the three edges come within 3 cycles of each other
+# only 8.69 (seed 413) and 8.44 (seed 410) frames after the last release. Such a run prints
+# KNOWN FAIL when the start time is its only failure, and a listed case that passes fails the
+# target.
+FRAME_START_KNOWN := latejoin_twofaced:wide:413 latejoin_twofaced:narrow:410
 FRAME_REC_CASES := record_hold record_markers record_expire coarse_jump lonely
 # scenario:band:low:high link phases of the 4,096-cycle runs at every rate sign combination.
 # LINK_COMP takes the half-cycle step at or below each delay, except in the narrow silent runs,
@@ -144,6 +151,16 @@ test-frame: $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb \
 	  $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} $${!band} \
 	    +scenario=$${c%:*} +name=$${c%:*}:$$b +seed=$${c#*:} \
 	    $(call COV_FILE,$(FRAME_DIR)/f512/$${c%:*}_$${c#*:}_$$b.dat) | grep -v '^- '; done; done
+	@set -o pipefail; $(FRAME_SH_BANDS) bad=0; for c in $(FRAME_START_KNOWN); do \
+	  IFS=: read scen b s <<< "$$c"; band=band_$$b; \
+	  out=$$($(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$$s $${!band} +exact \
+	    +scenario=$$scen +name=$$scen:$$b:$$s:exact +seed=$$s \
+	    $(call COV_FILE,$(FRAME_DIR)/f512/$${scen}_$${s}_$${b}_exact.dat) 2>&1 | grep -v '^- '); \
+	  if [ $$? = 0 ]; then echo "$$out"; echo "UNEXPECTED PASS $$c: listed in FRAME_START_KNOWN"; bad=1; \
+	  elif grep -q '^FAIL .*: synchronization took' <<< "$$out"; then \
+	    grep -v '^%\|^\[\|^Aborting' <<< "$$out" | sed 's/^FAIL /KNOWN FAIL /'; \
+	  else echo "$$out"; bad=1; fi; \
+	done; [ $$bad = 0 ]
 	@set -eo pipefail; $(FRAME_SH_BANDS) for b in narrow wide; do band=band_$$b; for c in $(FRAME_CASES_4096); do \
 	  $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} $${!band} \
 	    +scenario=$${c%:*} +name=$${c%:*}:$$b +seed=$${c#*:} \
