@@ -481,6 +481,30 @@ about a minute of simulation.
   frame at 4096 and 0.10 at 512, exceeds the other half. The tests therefore run at
   4096 only.
 
+Frame clock start with a two-faced channel
+------------------------------------------
+
+The frame testbench's ``latejoin_twofaced`` scenario starts three channels with staggered
+resets and a two-faced fourth, then releases a late joiner. A start counts when every
+fault-free channel is locked and their edges lie within 3 cycles, and it must come within 8
+frames of the last release. The late-join check runs at whichever frame edge completes the
+frame, so a joiner that leads its neighbours is seen too. By default the link model places
+half-cycle edges at multiples of half the period rounded down to whole femtoseconds. The
+``+exact`` plusarg takes the clock process's own edges instead, which moves a handful of
+deliveries a run by a few picoseconds.
+
+We ran seeds 1 to 500 in each band by hand on the ``test-frame`` build. The median start
+took about 3.3 frames, and 10 to 14 runs a band and model took 7 frames or more. The
+rounded edges gave 8.22, 8.44 and 8.70 frames (seeds 381, 410 and 413) and the exact edges
+the same seeds and 8.36 (seed 13). In each slow run one channel locks early with the
+two-faced channel's help, the other two stay in coarse mode a few cycles away because the
+faulty channel denies them the second remote offset within 2 cycles, and the gap then closes
+at one cycle a frame. ``test-frame`` runs seeds 413 (wide band, 8.69 frames) and 410 (narrow,
+8.44) with exact edges as known failures. Such a run prints ``KNOWN FAIL`` only when the
+start time is its failure, and a listed case that passes fails the target. The late join
+itself took 1.50 frames in every run, because the joiner is always released 1.5 frames after
+an edge.
+
 Frame clock under an overtaking attack
 --------------------------------------
 

@@ -149,7 +149,7 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | R beats in back-to-back 8-beat read bursts | at least 97% of cycles | 97.68% at a 4,096-cycle frame with one group, the most the schedule allows (4,000 processor slots); over three groups streaming together the figure is from an earlier release and was not rerun at latency 32 | `coverage` (`top_throughput_full`), `test-top-groups-full` |
 | spread of fault-free frame edges, ±100 ppm, one two-faced channel | 3 cycles | with the wide band (reset value): 1.98 cycles (4,096-cycle frames, two-faced), 2.25 (4,096, early at one neighbour and late at another), 3.00 (4,096, silent channel, link phases 0 and 0.95 of a cycle, just within the test's 3-cycle check), 2.36 at most over the 512-cycle runs, and 1.82, 2.28 and 1.54 cycles in the overtaking tests against the band's 4-cycle bound; the 3-cycle bound is proved only for the narrow band (known issues) | `coverage` (top-level skew tests) |
 | the same, frame unit alone, all sign combinations of ±100 ppm | 3 cycles | narrow band within its phase set: 2.75 cycles at most (two-faced, steered overtaking moves), 2.51 (phase 0 sweeps), 3.22 with a lost marker against its 4-cycle bound; wide band: 3.36 cycles at most against its 4-cycle bound, 3.70 with lost markers against 5 (`doc/test_plan.rst`) | `test-frame` |
-| initial synchronization after reset release | 8 frames | 3.93 frames at most | `coverage` (top-level sync tests) |
+| initial synchronization after reset release | 8 frames | 3.93 frames at most in the top-level tests; in the frame unit alone with a two-faced channel up to 8.70 frames over 500 seeds a band, run by hand on the `test-frame` build (known issues) | `coverage` (top-level sync tests) |
 | scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 to 33.45 million (2^10 words) and 33.07 million (2^8 words, 1,024-cycle frames) | `coverage` (`top_scrub_cover`, `tb_scrub`) |
 | full-size synthesis, 2^19 words, slow corner before placement, `Groups` = 3 | no negative setup slack at 480 MHz | core clock +144.3 ps (scrub write-back queue into the share write queue), receive clocks +336.7 ps, crossings +254.6 ps; 334,508 cells with 256 macros, 902,684 µm²; port-to-port paths from `rst_ni` only, 244 ps at most | `synth` |
 | the same, `Groups` = 1 | no negative setup slack at 480 MHz | core clock +125.7 ps, receive clocks +257.0 ps, crossings +287.3 ps; 260,141 cells, 892,546 µm²; port-to-port paths from `rst_ni` only, 181 ps at most | `synth LDR_GROUPS=1` |
@@ -233,11 +233,19 @@ Proofs (`formal` in CI unless marked):
   model passes 7 cycles after 15 frames. The top-level tests at such phases
   (`top_review_skew_overtake` and `_honest`, fixed oscillators) stay at 1.82 and 1.54
   cycles, where the former rule split the channels.
-- The start window (all fault-free channels locked within the bound) is shown by
-  simulation only. One late-join seed of the frame testbench with a two-faced channel
-  takes 7.36 of the 8 allowed frames, and with the link model's half-cycle edges computed
-  exactly instead of rounded to whole femtoseconds, an existing late-join seed took 8.36
-  frames (the runs keep the rounding so that they reproduce).
+- The 8-frame start is missed in rare runs with a two-faced channel, and the start window
+  is shown by simulation only. Over seeds 1 to 500 of the frame testbench's start with a
+  two-faced channel and a late joiner (512-cycle frames, each band, the `test-frame` build
+  run by hand), the first start took
+  up to 8.70 frames: seeds 381, 410 and 413 with the link model's half-cycle edges
+  rounded to whole femtoseconds, and seed 13 as well with exact edges. One channel locks
+  early with the two-faced channel's help while the other two stay in coarse mode a few
+  cycles from it, because leaving coarse mode needs two remote offsets within 2 cycles
+  and the faulty channel denies one. The gap then closes at the locked rule's one cycle a
+  frame. Seeds 413 (wide band, 8.69 frames) and 410 (narrow, 8.44) run in `test-frame`
+  with exact edges as known failures. The testbench counts a start at 3 cycles in either
+  band, and at the wide band's 4 cycles seed 413 would count at 7.69 frames. The late
+  join itself took 1.50 frames in every run.
 - The read latency is proved unbounded only at the small sizes of the proof harness
   (9-beat R buffer, 4 outstanding bursts, 4-beat bursts, 3-slot result delay), where
   bursts of 5 to 16 beats are left out. At the package sizes it is proved to 36 steps
