@@ -467,13 +467,17 @@ endtask
 
 // RESTART DURING A WRITE STORM
 // Narrow reads hold one bank while single writes and 2-beat writes start on its words,
-// with WVALID gaps. The bank's queue then stays above the level at which the share array
+// with WVALID gaps. The bank's queue then stays near the level at which the share array
 // refuses pushes, and a word of a partly received burst waits for it at the restart edge.
 // Afterwards every stormed word must read alike in every channel, with a value the model
 // allows.
+// No read holds a bank in the last slots of a frame, so the queues drain there and the
+// stormed one is refusing at the edge in only some rounds. Eight rounds storm each bank
+// twice to reach that.
 localparam longint StormBase = 1024;
 localparam int StormWords = 60;
 localparam int RefuseLevel = 6;  // wr_ready is low while a bank queue holds this many
+localparam int StormRounds = 8;
 
 function automatic void review_storm(input longint cc, input int bank, input int frames);
   for (int i = 0; i < frames * SlotsPerFrame / 8; i++) narrow_read(cc, (StormBase + bank) * 8, 0, 8, "bank storm read");
@@ -484,15 +488,17 @@ function automatic void review_storm(input longint cc, input int bank, input int
 endfunction
 
 task automatic test_review_restart_storm();
+  int first;
   fault_allow_frames(500);
   fill_region(StormBase, 256);
-  for (int round = 0; round < 3; round++) begin
+  first = int'(rng_range(0, 3));
+  for (int round = 0; round < StormRounds; round++) begin
     int bank;
     int level;
     longint cc;
     longint rise[NumChannels];
     longint fall[NumChannels];
-    bank = int'(rng_range(0, 3));
+    bank = (first + round) % 4;
     $display("%t storm on bank %0d", $realtime, bank);
     wvalid_gap_pct = 30;
     cc = issue_base();
