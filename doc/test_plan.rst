@@ -386,7 +386,7 @@ reference for its decisions, and the marker times of the frame monitor give the 
      - 8-beat narrow reads of one word in every processor slot and single and 2-beat
        writes starting on 60 other words of its bank, WVALID low 30% of cycles, for six
        frames with a restart two to three frames in, then single and 2-beat reads of the
-       written words, three times
+       written words, in eight rounds that storm each bank twice from a random first bank
      - every read against the model (the old value or a later write), identical in all
        four channels, the cluster reset on the same edges everywhere, no assertion and
        nothing excluded. The stormed bank's write queue in channel 0
@@ -436,8 +436,8 @@ test-top``, on release 1.0 and on a merge of the four fixes.
 * Release 1.0 fails every test except the skew tests, as expected without the fixes. In
   the storm test the share checker flags the withdrawn write (``a_write_held``).
 * On the merge every test passes except ``top_review_join_policy``, which is in the
-  known-failure list. The storm test reached a refusing queue (6 entries) at one of its
-  three restarts. The slip tests counted 253 CRC errors after a repeat, and 140 CRC
+  known-failure list. The storm test then ran three rounds and reached a refusing queue
+  (6 entries) at one of its three restarts. The slip tests counted 253 CRC errors after a repeat, and 140 CRC
   errors and one missing flit after a drop.
 * With both accusation windows compared with the threshold in force and ``tbase.started``
   taken from the run flag of the same cycle, ``top_review_join_policy`` passes (seed 401,
@@ -449,6 +449,14 @@ test-top``, on release 1.0 and on a merge of the four fixes.
   (``top_review_skew_silent``) and 1.64 cycles at frame 4096
   (``top_review_skew_silent_4096``), against 2.81 cycles for release 1.0 at 4096.
 * Every read of these tests had a first-beat latency of 31.
+
+At a read latency of 32 the storm's three rounds held the stormed queue at 4 or 5 entries at
+each restart edge. No read holds a bank in the last slots of a frame, so every queue drains
+there, and a queue that enters that window at the refusal level usually reaches the edge one
+entry lower. The test now runs eight rounds, each bank twice. With seed 403 the levels at the
+eight edges were 5, 4, 5, 5, 4, 6, 5 and 5, and seeds 405 to 408 reached 6 in one or two
+rounds each. Seed 404 stays at 4 or 5, and only rounds on bank 0 ever reached 6, which we
+have not explained.
 
 The PHY model used to lose half a cycle of any recovered-clock phase of half a cycle or
 more in Verilator, which takes the right-hand side of a delayed nonblocking assignment

@@ -320,10 +320,9 @@ Proofs (`formal` in CI unless marked):
   cannot confirm that the write queue was full, and no pair test meets a rebuild
   write-back (only scrub). The write-path model of two groups leaves out reads, bursts,
   B responses, the queue depth and a third group, and checks a hang as reachability.
-- The restart-storm test (`top_review_restart_storm`) fails and is on the known-failure
-  list. Since the read latency moved to 32 its storm holds the stormed bank's write queue
-  at 4 to 5 entries at each restart edge, one short of the refusal level, so a restart
-  with a refusing write queue is no longer reached at the top level (8 rounds tried).
-  The restarts in the storm and every read after them still pass their checks. The join
+- The restart-storm test (`top_review_restart_storm`) reaches a refusing write queue at a
+  restart edge in only some of its eight rounds, because every queue drains in the last
+  slots of a frame. With seed 403 it does so once, seed 404 never does, and only rounds on
+  bank 0 have reached it, which is not explained. The join
   test changes the scrub and rebuild settings without observing their effect, and the
   `LINK_COMP` restart test uses one even half-cycle value.
