@@ -1,5 +1,5 @@
 Test plan
-
+=========
 
 The top-level testbench in ``dv/top`` wires four ``ldr_top`` instances (``channel_id_i``
 0 to 3) through twelve PHY models by the link mapping of :doc:`specification`. Each
@@ -68,7 +68,7 @@ These checks run in every test.
        handshake, or in the cycle after the previous beat's handshake when RREADY
        held that beat
    * - beat plan
-     - in tests that ask for it, beat ``i`` appears 26 cluster cycles after the
+     - in tests that ask for it, beat ``i`` appears 27 cluster cycles after the
        ``i``-th free processor transmit slot from ``A + 5``, and the AR handshake only
        happens when ``A + 5`` is a free processor slot
    * - AXI protocol
@@ -372,9 +372,7 @@ reference for its decisions, and the marker times of the frame monitor give the 
        change of the cluster reset, from the testbench's own count of each channel's
        active cycles, so a change seen before the next marker reaches the line still
        counts for the restart edge (and the release edge). Every peer's records show the
-       narrow band until the restart. Until the register file maps ``FRAME_BAND``
-       (``FrameBandMapped`` in ``ldr_tb_fault_pkg``), the write must answer PSLVERR and
-       the records must show the wide band
+       narrow band from the adoption to five frames after the threshold write
    * - ``top_review_restart_linkcomp``
      - the three PHYs into one channel two cycles slower, its ``LINK_COMP`` raised by
        two cycles to match, 300 reads and writes, a restart and 300 more
@@ -460,11 +458,11 @@ have not explained.
 
 The PHY model used to lose half a cycle of any recovered-clock phase of half a cycle or
 more in Verilator, which takes the right-hand side of a delayed nonblocking assignment
-when the delay ends. A phase of 0.95 therefore ran as 0.45 in the figures above and in
-the results further down. The model now schedules such an edge from the next transmit
-edge. With it every test of ``make test-top`` outside the known-failure list still
-passes, and the skew tests give 1.30 cycles (``top_review_skew_silent``), 1.10 cycles
-(``top_review_skew_two_faced``) and 2.09 cycles (``top_review_skew_silent_4096``).
+when the delay ends. A phase of 0.95 therefore ran as 0.45 in the figures above. The
+model now schedules such an edge from the next transmit edge. With it every test of
+``make test-top`` outside the known-failure list still passes, and the skew tests give
+1.30 cycles (``top_review_skew_silent``), 1.10 cycles (``top_review_skew_two_faced``) and
+2.09 cycles (``top_review_skew_silent_4096``).
 
 The overtaking tests were first run on the former locked rule, which ignored the band
 setting.
@@ -507,11 +505,16 @@ rounded edges gave 8.22, 8.44 and 8.70 frames (seeds 381, 410 and 413) and the e
 the same seeds and 8.36 (seed 13). In each slow run one channel locks early with the
 two-faced channel's help, the other two stay in coarse mode a few cycles away because the
 faulty channel denies them the second remote offset within 2 cycles, and the gap then closes
-at one cycle a frame. ``test-frame`` runs seeds 413 (wide band, 8.69 frames) and 410 (narrow,
-8.44) with exact edges as known failures. Such a run prints ``KNOWN FAIL`` only when the
-start time is its failure, and a listed case that passes fails the target. The late join
-itself took 1.50 frames in every run, because the joiner is always released 1.5 frames after
-an edge.
+at one cycle a frame. The late join itself took 1.50 frames in every run that reached it,
+because the joiner is always released 1.5 frames after an edge.
+
+``test-frame`` runs ``latejoin_twofaced`` with seed 13 in both bands on the rounded edges.
+That seed is one of the exact-edge misses above, so it passes only there. The target also
+runs seeds 413 (wide band, 8.69 frames) and 410 (narrow, 8.44) with ``+exact`` as known
+failures, listed in ``FRAME_START_KNOWN``. A failing check ends the run, so these two runs
+stop at the start and never check the spread, the late join or the cluster release that
+follow it. Such a run prints ``KNOWN FAIL`` only when the start time is its failure, and a
+listed case that passes fails the target.
 
 Frame clock under an overtaking attack
 --------------------------------------
@@ -731,15 +734,14 @@ first-beat latency of 32 cycles for each group separately.
      - the tests above with ``Groups`` = 2
      - as above
 
-``make test-top-groups`` builds the three group testbenches under ``build/top``
-(``groups3_frame512``, ``groups3_frame4096`` and ``groups2_frame512``) and runs the
-tests of ``dv/top/tests_groups.lst``, which names the build folder of each test.
+``make test-top-groups``, which CI runs, builds ``groups3_frame512`` and
+``groups2_frame512`` under ``build/top`` and runs the tests that
+``dv/top/tests_groups.lst`` assigns to them. The list names the build folder of each
+test. ``make test-top-groups-full`` builds ``groups3_frame4096`` and runs
+``top_groups_stream_full`` on it, outside CI.
 
 Runs and costs
 ~~~~~~~~~~~~~~
-
-On the tree with the arbiter, ``test-top-groups`` gave these results, and the release
-suite at ``Groups`` = 1 (``make test-top``) passed with this testbench as before.
 
 .. list-table::
    :header-rows: 1
@@ -749,21 +751,21 @@ suite at ``Groups`` = 1 (``make test-top``) passed with this testbench as before
      - result
    * - ``groups3_frame512``
      - the twelve ``Groups`` = 3 tests
-     - all twelve passed in the coverage run, latency 31 with zero variance in every
-       group, 81.41% of active cycles carry R beats, as the schedule allows
-   * - ``groups3_frame4096``
-     - ``top_groups_stream_full``
-     - passed, 97.68% of active cycles carry R beats over all groups (outside CI, in
-       ``make test-top-groups-full``)
+     - all passed in the last CI run, latency 32 with zero variance in every group, R
+       beats in every processor slot of the schedule (see `Results`_)
    * - ``groups2_frame512``
      - ``top_groups2_stream``, ``top_groups2_pairs``, ``top_groups2_row11``
-     - all passed, 81.41% of active cycles carry R beats, as the schedule allows
+     - as above
+   * - ``groups3_frame4096``
+     - ``top_groups_stream_full``
+     - passed with R beats in 97.68% of active cycles over all groups, at the read
+       latency of 31 while this build was still in CI. It has not been rerun at 32
 
 A group build took 12 to 13 minutes on the shared machine, against about 7 minutes
 for a ``Groups`` = 1 build on an idle one. The group tests take under 3 minutes of
-simulation together, so the three builds are most of the cost, which we estimate at
-25 to 30 minutes added to a CI run on two cores. The ``groups3_frame4096`` build serves
-only the throughput figure and can be left out to save a third of that.
+simulation together, so the builds are most of the cost. With all three builds in CI we
+estimated it at 25 to 30 minutes added to a run on two cores. The ``groups3_frame4096``
+build serves only the throughput figure, so it was moved to ``test-top-groups-full``.
 
 Running
 -------
@@ -786,9 +788,8 @@ Coverage
 Verilator line and branch coverage and the cover points below, in its own build folder
 (``build/cover``). Every simulation writes its own coverage file, and the files are merged
 with ``verilator_coverage``. The test verdicts, the ``METRIC`` lines and the measured
-figures print as in ``make test``, so the figures of this page can be read from either
-run. CI runs ``make ci``, which is ``lint``, ``elab``, ``coverage``, ``formal`` and
-``mutants``. The plain ``make test`` is kept for development and is not part of CI.
+figures print as in ``make test``, so the measured figures can be read from either run.
+CI runs ``make ci``, which is ``lint``, ``elab``, ``coverage``, ``formal`` and ``mutants``. The plain ``make test`` is kept for development and is not part of CI.
 
 A unit's figures count the RTL files that the mutant runner assigns to it. The top unit
 holds ``ldr_top.sv`` with the packages, interfaces and synchronizers. The bound checkers
@@ -871,89 +872,7 @@ the unit's whole target only when that seed does not kill it.
 Results
 -------
 
-Coverage run of all top-level tests on their fixed seeds, with the bound checkers, by ``.ci/run``: 59 tests at one group and 16 at two and three groups, the three-group run at frame 4096 included.
-
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - measured
-     - target
-   * - first-beat latency
-     - 32 cluster cycles in every one of 83,111 reads at one group and 28,923 at two and
-       three groups, each group on its own, variance 0 (31 before the release point moved)
-     - one constant of at most 32, variance 0
-   * - R beats per active cycle, frame 4096
-     - 97.68% over 3 whole frames, equal to the schedule's processor slots
-     - at least 97%
-   * - R beats per active cycle, frame 512
-     - 81.41%, equal to the schedule's processor slots
-     - none at this length
-   * - largest edge spread of fault-free channels
-     - 1.93 cycles at frame 512, 1.80 cycles at frame 4096
-     - 3 cycles
-   * - frames from the last reset release to lock
-     - 2.09 fault-free, 3.93 with a silent channel, 1.93 with a two-faced one
-     - 8 frames
-   * - scrub cover, scaled to 2^19 words and frame 4096
-     - 33,554,432 cycles
-     - 34,000,000 cycles
-
-Every test of that run passed, and the known-failure list is empty.
-
-Coverage results
-----------------
-
-Coverage builds of the eleven unit testbenches and of the five top-level builds, as
-``make coverage`` made them in ``.ci/run`` before the three-group build at frame 4096
-left CI, with every unit test and all 75 top-level tests. Every test passed and every cover point of the table above was hit.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - lines hit
-     - branches hit
-   * - codec
-     - 44/44 (100.0%)
-     - 24/24 (100.0%)
-   * - share
-     - 84/84 (100.0%)
-     - 47/47 (100.0%)
-   * - axi
-     - 181/181 (100.0%)
-     - 162/162 (100.0%)
-   * - arb
-     - 54/54 (100.0%)
-     - 34/34 (100.0%)
-   * - link
-     - 117/117 (100.0%)
-     - 72/72 (100.0%)
-   * - xsched
-     - 54/54 (100.0%)
-     - 30/30 (100.0%)
-   * - frame
-     - 124/124 (100.0%)
-     - 86/86 (100.0%)
-   * - scx
-     - 105/105 (100.0%)
-     - 44/44 (100.0%)
-   * - fault
-     - 191/193 (99.0%)
-     - 102/102 (100.0%)
-   * - scrub
-     - 41/41 (100.0%)
-     - 52/52 (100.0%)
-   * - regs
-     - 193/193 (100.0%)
-     - 46/46 (100.0%)
-   * - top
-     - 9/9 (100.0%)
-     - 8/8 (100.0%)
-   * - block
-     - 1197/1199 (99.8%)
-     - 707/707 (100.0%)
-
-The two remaining holes are the saturation arm of the lost write-back count in
-``ldr_fault``. Two entries of ``dv/cover/exclusions.txt`` remove a constant function of
-the slot layout check and the unused fourth state of the link alignment.
+The figures of the last CI run and the line and branch coverage of every unit are given in
+the README, section "Measured results", with its coverage table. At 512-cycle frames, which
+the README does not cover, ``top_throughput`` and the group stream tests carry R beats in
+81.41% of active cycles, the 416 processor slots of each 511-slot frame.

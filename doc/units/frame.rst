@@ -291,21 +291,24 @@ The testbench (``dv/frame``) runs four frame clocks on separate oscillators with
 cycles plus the phase of its link direction, and delivers it at the first receiving clock
 edge of either kind at or after that time, a falling edge showing as an arrival in the next
 cycle with ``early`` set. When the time falls within a tenth of a half cycle of an edge,
-the next edge takes it with probability 1/2. A direction towards a higher channel number
-has the phase ``+phasehigh`` and one towards a lower number ``+phaselow``, so that two
-channels read a common neighbour with different phases. Per-direction extra delays model a
-channel whose markers arrive early at one neighbour and late at another. The faulty
-channel is either silent (links not aligned), two-faced (random codes in and around the
-window, or the spreading attack that shows the earliest fault-free channel -8 and the
-latest +8), or the circle case. ``link_comp`` of each link is the half-cycle step at or
-below its delay, so a phase of 0.95 runs with 35 half cycles and reads as ``p`` = 0.45.
-The narrow runs with a silent channel keep the reset value instead, to cover any phase.
-Every run checks spread and frame sequence against the bound of its band. A model of the fault unit raises each
-fault-free channel's ``cluster_run_i`` at the same frame edge after synchronization, keeps
-it low for a late joiner and drops it for channel 0 for two frames. The testbench checks in
-every cycle that ``started`` follows it in the same cycle and that markers carry the
-state of the cycle before. The bound
-checker ``ldr_frame_chk`` checks the time base and recomputes the median rule every frame.
+the next edge takes it with probability 1/2. The model places the half-cycle edges at
+multiples of half the period rounded down to whole femtoseconds. With ``+exact`` it takes
+the clock process's own edges, which moves a few deliveries a run by a few picoseconds. A
+direction towards a higher channel number has the phase ``+phasehigh`` and one towards a
+lower number ``+phaselow``, so that two channels read a common neighbour with different
+phases. Per-direction extra delays model a channel whose markers arrive early at one
+neighbour and late at another. The faulty channel is either silent (links not aligned),
+two-faced (random codes in and around the window, or the spreading attack that shows the
+earliest fault-free channel -8 and the latest +8), or the circle case. ``link_comp`` of
+each link is the half-cycle step at or below its delay, so a phase of 0.95 runs with 35
+half cycles and reads as ``p`` = 0.45. The narrow runs with a silent channel keep the reset
+value instead, to cover any phase. Every run checks spread and frame sequence against the
+bound of its band, and the first failing check ends it. A model of the fault unit raises
+each fault-free channel's ``cluster_run_i`` at the same frame edge after synchronization,
+keeps it low for a late joiner and drops it for channel 0 for two frames. The testbench
+checks in every cycle that ``started`` follows it in the same cycle and that markers carry
+the state of the cycle before. The bound checker ``ldr_frame_chk`` checks the time base and
+recomputes the median rule every frame.
 
 .. list-table::
    :header-rows: 1
@@ -318,10 +321,17 @@ checker ``ldr_frame_chk`` checks the time base and recomputes the median rule ev
      - 512
      - synchronized at most 5.2 frames after the last release, spread at most 1.66 cycles
        narrow and 1.99 wide
-   * - late join, fault-free and with one two-faced channel, both bands
+   * - late join, fault-free (seed 12) and with one two-faced channel (seed 13), both
+       bands, rounded edges
      - 512
      - synchronized at most 7.4 frames after the last release, rejoined 1.5 frames after
-       its reset release
+       its reset release. With ``+exact`` seed 13 took 8.36 frames in the seed sweep of
+       :doc:`../test_plan`
+   * - late join with one two-faced channel and ``+exact``, seed 413 in the wide band and
+       410 in the narrow band, known failures (``FRAME_START_KNOWN``)
+     - 512
+     - synchronized 8.69 and 8.44 frames after the last release. The run stops at this
+       failure, so the spread, the late join and the cluster release are not checked
    * - circle case and two-faced, random, both bands
      - 4,096
      - synchronized within 2.0 frames, spread at most 2.13 cycles narrow and 2.96 wide
@@ -710,7 +720,11 @@ Not covered:
   and the falling-edge stages are argued, not proved.
 * The skew model rounds edge positions to its step and moves all channels one frame at a
   time.
-* The start argument above is not proved formally. It is checked by the scenarios listed.
+* The start argument above is not proved formally, and the 8-frame start is missed in rare
+  runs with a two-faced channel. One channel locks early with the faulty channel's help,
+  while the other two stay in coarse mode a few cycles away because the faulty channel
+  denies them the second remote offset within 2 cycles. The gap then closes at one cycle a
+  frame. The known failures in the table above are two such runs.
 * With a lost marker the spread exceeds the target of the band (5 cycles wide, 4 narrow)
   for up to 8 or 64 frames. The lost-marker bounds are composed by hand from three lemmas,
   and the locked proof has both fault-free links deliver in every frame, so the frame with

@@ -251,8 +251,7 @@ the phase sweeps. ``L`` follows the recovered clock phase less the receiver's fr
 one offset plus ``floor(2x)``, so a link whose ``x`` sweeps one cycle spans three codes
 and one cycle of ``L``. At the testbench's phases of 0.37 and 0.61 ``L`` is 17 to 18 and
 18 to 19 cycles. ``ldr_pkg::LinkCompReset`` is 34 half cycles, which matches the shorter
-link. The latency run checks each receiver for at most one cycle and three codes with
-both values of ``marker.early``, and both receivers for the same offset.
+link.
 
 Link status
 -----------
@@ -299,8 +298,9 @@ pipeline, for a sender and receiver with aligned frames.
      - slot counting, buffer write and written count registered
    * - A+20, A+21
      - written count through the two synchronizer stages
-   * - A+27
-     - release, ``rd_data`` and ``rd_ok`` valid in A+28
+   * - A+28
+     - release request for transmit slot ``A+5`` (D = 23), ``rd_data`` and ``rd_ok``
+       valid in A+29
 
 The recovered clock phase adds up to one cycle to the receive steps.
 
@@ -357,6 +357,14 @@ SerDes lane. ``rx_clk_o`` is ``tx_clk_i`` delayed by a programmable phase. The w
 ``tx_data_i`` during cycle ``c - Latency`` (12), cut from the serial stream at the
 current rotation so that the flit's last bits share the word with the start of the next
 flit. Data change 5 ps after the recovered edge.
+
+Verilator takes the right-hand side of a delayed nonblocking assignment when the delay
+ends. With a phase of half a cycle or more the recovered edge would then show the level
+of the next transmit edge, and the clock would run half a cycle early. The parameter
+``ExactPhase`` (default 0) avoids this by scheduling such an edge from the next transmit
+edge with the opposite level, so every phase up to one cycle holds. The link and
+top-level testbenches set it. The gate-level testbench runs in Icarus and keeps the
+default.
 
 .. list-table::
    :header-rows: 1
@@ -419,7 +427,11 @@ register state (``+verilator+rand+reset+2``) with fixed seeds and assertions on.
        either node, beacons, a listening sender with a relock, and a sender 1 to 8 cycles
        late. Recovery within 4 frames each.
    * - ``latency``
-     - ``L`` over 598 arrivals, spread at most one cycle, marker fields
+     - clocks 30 ppm apart, 598 arrivals over both links. At each receiver ``L`` must
+       span at most one cycle and the half-cycle code at most three values, with
+       arrivals on both clock edges. Every code away from a half-cycle boundary must be
+       ``floor(2x)`` plus one offset shared by both links (35). Every arrival carries the
+       fields sent, and none is false
    * - ``margin_ahead``, ``margin_behind``
      - skew of -5.82 and +5.82 cycles, three PHY phases, release delay swept down and up
        from 23; D = 23 must release every slot
@@ -475,10 +487,11 @@ that an arrival always comes from a received marker or beacon, never an inferred
 
 The ``traffic``, ``marker_gap``, ``control_loss``, ``short_reset``, ``payloads`` and
 ``slip`` runs also passed with 20 further seeds each (101 to 120) after the slot check
-went in. We did not prove anything across the two clocks, and we ran no gate-level
-simulation and no CDC tool. The rule that a refused write drops framing, and the
-follower behaviour of the release pointer, are covered only by the recovery checks
-above.
+went in. That sweep was run on the testbench of the time, before the PHY model had
+``ExactPhase``, so a link phase of half a cycle or more ran half a cycle early in it. We
+did not prove anything across the two clocks, and we ran no gate-level simulation and no
+CDC tool. The rule that a refused write drops framing, and the follower behaviour of the
+release pointer, are covered only by the recovery checks above.
 
 Known weaknesses
 ----------------

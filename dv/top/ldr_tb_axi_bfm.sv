@@ -343,7 +343,7 @@ module ldr_tb_axi_bfm
     else group_hs_log[Group][Chan].push_back('{cc: cc, kind: kind});
   endfunction
 
-  // Beats take processor transmit slots in order from A + 5, and each appears on R 26
+  // Beats take processor transmit slots in order from A + 5, and each appears on R 27
   // slots after its transmit slot. This plan is only checked in tests that ask for it.
   task automatic plan_beats(inout rd_entry_t entry);
     longint tx;

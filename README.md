@@ -5,9 +5,12 @@ cross-channel data link for a quadruplex flight-control SoC. Each channel stores
 32-bit share of every 64-bit word, encoded with a shortened Reed-Solomon (4,2) code
 over GF(2^8). A read exchanges shares over three point-to-point links and decodes them
 at a constant latency, so one arbitrarily faulty channel is masked on the fly. A frame
-clock keeps the four chips' frames within four cycles of each other at every link phase,
-and within three cycles on links near a compensation step when the narrow dead band is
-selected. Up to three processing groups share the memory.
+clock keeps the frames of the fault-free chips within four cycles of each other on links
+up to 31/64 cycle past a half-cycle step of `LINK_COMP`. With the narrow dead band they
+stay within three cycles on links up to 6/64 cycle past the step with a two-faced
+channel, and at every phase with a silent one. A fault-free marker lost at most once in
+9 frames (wide band) or 65 (narrow) raises these bounds to five and four cycles. Up to
+three processing groups share the memory.
 
 ```
   AXI4 target x Groups   APB4        s_axis / m_axis, irq        cluster_ce_o
@@ -54,7 +57,8 @@ The design is specified in `doc/specification.rst`, and the ports in
   front end. `ldr_arb` hands out the processor slots by a registered turn, takes one
   write push a cycle round robin, and orders the writes and RMWs of different groups to
   one word by three hazard rules, so every fault-free channel queues them in one order.
-  With `Groups` = 1 the block is release 1.0 in ports and timing.
+  With `Groups` = 1 the ports are those of release 1.0, while the read latency has
+  moved from 31 to 32 cycles.
 - Reads at a constant first-beat latency of 32 cycles for every fault case and group, with
   8 reads outstanding, INCR bursts up to 16 beats, a 48-beat R buffer with credits
   reserved at acceptance, and SLVERR error bursts that cannot hang the AR channel.
@@ -75,9 +79,9 @@ The design is specified in `doc/specification.rst`, and the ports in
 - Frame clock with the median-of-three phase detector on half-cycle marker arrival
   codes (a falling-edge synchronizer beside the rising-edge one), `LINK_COMP` in half
   cycles, an agreed dead-band setting (`FRAME_BAND`: a wide band, the reset value, that
-  never steps a channel past the one it read and is bounded at every link phase, or the
-  narrow band for links near a compensation step), threshold start with announcements,
-  coarse rounds on beacons and late join.
+  never steps a channel past the one it read, or the narrow band for links near a
+  compensation step), threshold start with announcements, coarse rounds on beacons and
+  late join.
 - Two-round source-congruent exchange of a 320-bit record per channel and frame,
   delivered at one slot in every channel: two input-stream words with keep and last,
   the interrupt requests, the command word with the command watchdog count, the health
@@ -148,9 +152,9 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | first-beat read latency | one constant, at most 32 cycles, zero variance | 32 cycles in every one of 83,111 reads over the 62 one-group top-level tests and 28,923 reads over the 15 tests at two and three groups (each group on its own), variance 0 | `coverage` (top-level tests) |
 | R beats in back-to-back 8-beat read bursts | at least 97% of cycles | 97.68% at a 4,096-cycle frame with one group, the most the schedule allows (4,000 processor slots); over three groups streaming together the figure is from an earlier release and was not rerun at latency 32 | `coverage` (`top_throughput_full`), `test-top-groups-full` |
 | spread of fault-free frame edges, ±100 ppm, one two-faced channel | 3 cycles | with the wide band (reset value): 1.98 cycles (4,096-cycle frames, two-faced), 2.25 (4,096, early at one neighbour and late at another), 3.00 (4,096, silent channel, link phases 0 and 0.95 of a cycle, just within the test's 3-cycle check), 2.36 at most over the 512-cycle runs, and 1.82, 2.28 and 1.54 cycles in the overtaking tests against the band's 4-cycle bound; the 3-cycle bound is proved only for the narrow band (known issues) | `coverage` (top-level skew tests) |
-| the same, frame unit alone, all sign combinations of ±100 ppm | 3 cycles | narrow band within its phase set: 2.75 cycles at most (two-faced, steered overtaking moves), 2.51 (phase 0 sweeps), 3.22 with a lost marker against its 4-cycle bound; wide band: 3.36 cycles at most against its 4-cycle bound, 3.70 with lost markers against 5 (`doc/test_plan.rst`) | `test-frame` |
+| the same, frame unit alone, all sign combinations of ±100 ppm | 3 cycles | narrow band within its phase set: 2.75 cycles at most (two-faced, steered overtaking moves), 2.51 (phase 0 sweeps), 3.22 with a lost marker against its 4-cycle bound; wide band: 3.36 cycles at most against its 4-cycle bound, 3.70 with lost markers against 5 (`doc/test_plan.rst`, `doc/units/frame.rst`) | `test-frame` |
 | initial synchronization after reset release | 8 frames | 3.93 frames at most in the top-level tests; in the frame unit alone with a two-faced channel up to 8.70 frames over 500 seeds a band, run by hand on the `test-frame` build (known issues) | `coverage` (top-level sync tests) |
-| scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 to 33.45 million (2^10 words) and 33.07 million (2^8 words, 1,024-cycle frames) | `coverage` (`top_scrub_cover`, `tb_scrub`) |
+| scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 to 33.45 million (2^10 words) and 33.07 million (2^8 words, 1,024-cycle frames) | `coverage` (`top_scrub_cover`), `test-scrub` |
 | full-size synthesis, 2^19 words, slow corner before placement, `Groups` = 3 | no negative setup slack at 480 MHz | core clock +144.3 ps (scrub write-back queue into the share write queue), receive clocks +336.7 ps, crossings +254.6 ps; 334,508 cells with 256 macros, 902,684 µm²; port-to-port paths from `rst_ni` only, 244 ps at most | `synth` |
 | the same, `Groups` = 1 | no negative setup slack at 480 MHz | core clock +125.7 ps, receive clocks +257.0 ps, crossings +287.3 ps; 260,141 cells, 892,546 µm²; port-to-port paths from `rst_ni` only, 181 ps at most | `synth LDR_GROUPS=1` |
 | setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by link, codec, frame and xsched; arb −66.9 ps at WC; see the layout table | `pnr UNIT=...` |
@@ -207,7 +211,7 @@ Proofs (`formal` in CI unless marked):
 | frame clock RTL | locked rule in either band (band free every cycle), held codes, marker and frame count of one channel | unbounded (8-step induction), 512 and 4,096-cycle frames | `formal-frame` |
 | link marker delivery | one marker a frame, fields as sent, fixed delay | bounded, 24 steps (16-cycle frames) | `formal-link-marker` |
 | read latency | every accepted read's first beat exactly `ReadLatency` slots after AR, RREADY and flush free, at a 9-beat R buffer, 4 outstanding bursts, 4-beat bursts and a 3-slot result delay (latency 5), sizes that take the same RTL paths as the package sizes; a cover reaches a full R-buffer turnover under backpressure, then a flush and a new read, at step 23 | unbounded (1-step induction); at the package sizes bounded, 36 steps (`formal-axi-full`, outside CI, 12 minutes) | `formal-axi` |
-| read-path invariants | the lemmas the latency argument uses, package sizes, RREADY and flush free | unbounded (1-step induction, 27 minutes) | `formal-axi-prove` (outside CI) |
+| read-path invariants | the lemmas the latency argument uses, package sizes, RREADY and flush free | unbounded (1-step induction, 4 minutes) | `formal-axi-prove` (outside CI) |
 | fault policy | agreed outputs independent of local errors (two copies) | unbounded | `formal-fault` |
 | processing groups | at 2 groups: one group per processor slot, grants only to requesters, the turn passes within the bound, a presented push held until taken, no push taken on another group's RMW in flight, no RMW read started on another group's presented push or RMW in flight | unbounded (abc pdr) | `formal-arb` |
 | others | schedule (unbounded, 30-step induction), link receive (unbounded), share 12 steps, scrub 14 steps, registers 24 steps | as stated | `formal-xsched`, `formal-link`, `formal-share`, `formal-scrub`, `formal-regs` |
@@ -233,19 +237,21 @@ Proofs (`formal` in CI unless marked):
   model passes 7 cycles after 15 frames. The top-level tests at such phases
   (`top_review_skew_overtake` and `_honest`, fixed oscillators) stay at 1.82 and 1.54
   cycles, where the former rule split the channels.
-- The 8-frame start is missed in rare runs with a two-faced channel, and the start window
-  is shown by simulation only. Over seeds 1 to 500 of the frame testbench's start with a
-  two-faced channel and a late joiner (512-cycle frames, each band, the `test-frame` build
-  run by hand), the first start took
-  up to 8.70 frames: seeds 381, 410 and 413 with the link model's half-cycle edges
-  rounded to whole femtoseconds, and seed 13 as well with exact edges. One channel locks
-  early with the two-faced channel's help while the other two stay in coarse mode a few
-  cycles from it, because leaving coarse mode needs two remote offsets within 2 cycles
-  and the faulty channel denies one. The gap then closes at the locked rule's one cycle a
-  frame. Seeds 413 (wide band, 8.69 frames) and 410 (narrow, 8.44) run in `test-frame`
-  with exact edges as known failures. The testbench counts a start at 3 cycles in either
-  band, and at the wide band's 4 cycles seed 413 would count at 7.69 frames. The late
-  join itself took 1.50 frames in every run.
+- The 8-frame start is missed in rare runs with a two-faced channel, and the start
+  window is shown by simulation only. Over seeds 1 to 500 of the frame testbench's start
+  with a two-faced channel and a late joiner (512-cycle frames, each band, the
+  `test-frame` build run by hand), the first start took up to 8.70 frames: seeds 381,
+  410 and 413 with the link model's half-cycle edges rounded to whole femtoseconds, and
+  seed 13 as well with exact edges. One channel locks early with the two-faced channel's
+  help while the other two stay in coarse mode a few cycles from it, because leaving
+  coarse mode needs two remote offsets within 2 cycles and the faulty channel denies
+  one. The gap then closes at the locked rule's one cycle a frame. Seeds 413 (wide band,
+  8.69 frames) and 410 (narrow, 8.44) run in `test-frame` with exact edges as known
+  failures. Such a run stops at the start failure, so it does not check the spread, the
+  late join or the cluster release that follow. `test-frame` runs seed 13 in both bands
+  with the rounded edges, with which it passes. The testbench counts a start at 3 cycles
+  in either band, and at the wide band's 4 cycles seed 413 would count at 7.69 frames.
+  The late join itself took 1.50 frames in every run that reached it.
 - The read latency is proved unbounded only at the small sizes of the proof harness
   (9-beat R buffer, 4 outstanding bursts, 4-beat bursts, 3-slot result delay), where
   bursts of 5 to 16 beats are left out. At the package sizes it is proved to 36 steps
