@@ -425,8 +425,8 @@ requests and the state they leave in the channel, and needs no exchange. Group `
 has its own AXI4 target on slice ``g`` of every ``s_axi_*`` port and its own AXI front
 end: AR gating, R buffer and credits, burst and ID order, write merge, RMW table and B
 order. The APB port, the streams, the interrupts, ``cluster_ce_o`` and
-``cluster_rst_o`` serve every group. With ``Groups`` = 1 the block is release 1.0,
-ports and timing included.
+``cluster_rst_o`` serve every group. With ``Groups`` = 1 the ports are those of
+release 1.0, and the read latency is 32 cycles where release 1.0 had 31.
 
 Read slots
 ~~~~~~~~~~

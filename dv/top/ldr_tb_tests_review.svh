@@ -181,8 +181,7 @@ task automatic test_review_join_policy();
   fault_reg_write(RegWatchdog, {16'd0, 8'd6, 8'd5});
   fault_reg_write(RegScrub, 32'h0000_0021);
   fault_reg_write(RegRebuildRate, 32'd3);
-  // Until the register file maps FRAME_BAND, the model expects PSLVERR here and the records
-  // keep the wide band.
+  // Narrow band before the join
   fault_reg_write(RegFrameBand, 32'd1);
   fault_wait_edges(3);
 
