@@ -176,12 +176,12 @@ flow's own sum of its steps, and memory its peak.
        the first run's −149.0 ps. 0 DRC violations, 13 minutes, 2.0 GB
    * - ``fault``
      - 4,096-cycle frames
-     - 11,478, 1,533 µm²
-     - −350.6 / +59.7 ps
-     - 0.0 / 0.0 ps
-     - fails setup at WC from ``accuse_threshold_i`` to the health word output, on the RTL
-       before the health word was registered. The run on the final RTL stopped at global
-       routing when the disk filled up
+     - 12,361, 1,655 µm²
+     - +203.5 / +333.5 ps
+     - +24.4 / +44.1 ps
+     - passes on the final RTL: 0 DRC violations, 45 minutes, 4.3 GB. The first run, on
+       the RTL before the health word was registered, failed setup at WC by 350.6 ps from
+       ``accuse_threshold_i`` to the health word output
    * - ``scx``
      - 4,096-cycle frames
      - 56,817 after synthesis

@@ -177,8 +177,8 @@ the flow's own figures, and `doc/units/layout.rst` gives the RTL of each run):
 | frame | 4,096-cycle frames | 8,310 | 994 µm² | +146.2 / +366.1 ps | +29.8 / +18.1 ps | 0 | 18 min, 2.9 GB | `pnr UNIT=frame` |
 | regs | 4,096-cycle frames | 19,456 | 2,452 µm² | +202.7 / +318.3 ps | +37.2 / +41.5 ps | 0 | 39 min, 6.1 GB | `pnr UNIT=regs` |
 | scrub | 4,096-cycle frames, 2^13 words | 4,505 | 599 µm² | −39.2 / +200.4 ps (miss) | +22.2 / +23.7 ps | 0 | 13 min, 2.0 GB | `pnr UNIT=scrub` |
-| fault | 4,096-cycle frames | 11,478 | 1,533 µm² | −350.6 / +59.7 ps (RTL before its fix; the run on the final RTL stopped at global routing when the disk filled up) | 0.0 / 0.0 ps | 0 | 16 min, 4.0 GB | `pnr UNIT=fault` |
-| arb | 3 groups | | | | | | | `pnr UNIT=arb` |
+| fault | 4,096-cycle frames | 12,361 | 1,655 µm² | +203.5 / +333.5 ps | +24.4 / +44.1 ps | 0 | 45 min, 4.3 GB | `pnr UNIT=fault` |
+| arb | 3 groups | 13,945 | 1,835 µm² | +3.0 / +203.7 ps | 0.0 / −3.7 ps (miss) | 0 | 53 min, 5.1 GB | `pnr UNIT=arb` |
 | axi | one group | not finished: stopped when the disk filled up | | | | | | `pnr UNIT=axi` |
 | scx | 4,096-cycle frames | not finished: the detailed router was killed for memory twice beside other runs, at 12.4 and 16.3 GB | | | | | | `pnr UNIT=scx` |
 
