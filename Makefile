@@ -129,7 +129,7 @@ GLS_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5
   SIMPLE_RVT_TT_201020.v)
 GLS_NETLIST := $(BUILD)/flow/gls/results/asap7/ldr_top/gls/1_2_yosys.v
 GLS_SOURCES := $(GLS_CELLS) syn/fakeram7_2048x39.sv $(GLS_NETLIST)
-.PHONY: gls
+.PHONY: gls gls-rtl
 
 gls:
 	$(call FLOW_RUN,gls) LDR_WORDS_LOG2=12 LDR_FRAME_CYCLES=512 LDR_GROUPS=1 synth
@@ -142,3 +142,16 @@ gls:
 	  dv/gls/ldr_gls_reset.v > $(BUILD)/gls/reset_build.log 2>&1
 	$(VVP) -n $(BUILD)/gls/reset.vvp > $(BUILD)/gls/reset.log 2>&1; tail -5 $(BUILD)/gls/reset.log
 	grep -q '^PASS' $(BUILD)/gls/reset.log
+
+# gls-rtl runs the lockstep AXI test of gls on the RTL in Verilator. The run takes seconds
+# where the netlist run takes hours.
+GLS_RTL_FLAGS := --binary --timing -j $(VJOBS) --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style --top-module ldr_gls_top
+
+gls-rtl:
+	@mkdir -p $(BUILD)/gls-rtl
+	$(VERILATOR) $(GLS_RTL_FLAGS) --Mdir $(BUILD)/gls-rtl -o ldr_gls_top -f $(TOP_F) \
+	  dv/common/ldr_phy_model.sv dv/gls/ldr_gls_top.sv > $(BUILD)/gls-rtl/build.log 2>&1 || \
+	  { tail -40 $(BUILD)/gls-rtl/build.log; exit 1; }
+	$(BUILD)/gls-rtl/ldr_gls_top > $(BUILD)/gls-rtl/top.log 2>&1; tail -5 $(BUILD)/gls-rtl/top.log
+	grep -q '^PASS' $(BUILD)/gls-rtl/top.log

@@ -212,6 +212,32 @@ module ldr_gls_top
         .rx_data_i(rx_data)
     );
 
+    // CLUSTER RESET MONITOR
+    // A cluster reset that is neither high nor low never resolves in a gate-level run, so it
+    // ends the test at once instead of at the time-out. The output is flushed because a
+    // netlist run is often stopped by hand.
+    longint core_cycles = 0;
+    bit held = 1'b1;
+    bit rst_unknown = 1'b0;
+
+    always @(posedge clk[ch]) begin
+      if (rst_n[ch] === 1'b1) begin
+        core_cycles <= core_cycles + 1;
+        if ($isunknown(cluster_rst) && !rst_unknown) begin
+          rst_unknown <= 1'b1;
+          $display("%t ch%0d cluster reset unknown %0d cycles after the core reset", $realtime, ch,
+                   core_cycles);
+          $fflush();
+        end
+        if (held && cluster_rst === 1'b0) begin
+          held <= 1'b0;
+          $display("%t ch%0d leaves cluster reset %0d cycles (%0d frames) after the core reset",
+                   $realtime, ch, core_cycles, core_cycles / FrameCycles);
+          $fflush();
+        end
+      end
+    end
+
     // CLUSTER
     // The stimulus moves only in cluster cycles, as a cluster clocked through cluster_ce_o
     // would, so that the four channels see identical request streams. Every burst is
@@ -311,11 +337,18 @@ module ldr_gls_top
 
     fork
       begin
-        wait (g_chan[0].cluster_rst === 1'b0 && g_chan[1].cluster_rst === 1'b0 &&
-              g_chan[2].cluster_rst === 1'b0 && g_chan[3].cluster_rst === 1'b0);
+        wait (!g_chan[0].held && !g_chan[1].held && !g_chan[2].held && !g_chan[3].held);
         $display("%t clusters released", $realtime);
+        $fflush();
         wait (done == '1);
       end
+`ifdef LDR_GLS_NETLIST
+      begin
+        wait (g_chan[0].rst_unknown || g_chan[1].rst_unknown || g_chan[2].rst_unknown ||
+              g_chan[3].rst_unknown);
+        fail("unknown cluster reset");
+      end
+`endif
       begin
         repeat (TimeoutFrames * FrameCycles) @(posedge clk[0]);
         fail("time-out");
