@@ -98,10 +98,19 @@ module ldr_scrub_wb
 
   always_ff @(posedge clk_i) begin
     if (flight_push) begin
-      flight_addr_q[flight_wr_q]  <= rd_addr_i;
+      flight_addr_q[flight_wr_q] <= rd_addr_i;
+      flight_slot_q[flight_wr_q] <= rd_slot_i;
+      flight_last_q[flight_wr_q] <= rd_last_i;
+    end
+  end
+
+  // The stamps are reset because the gates of the age compares pass an unknown stamp of an
+  // empty slot into lost_o in a gate-level run, where the RTL masks it.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flight_stamp_q <= '{default: '0};
+    end else if (flight_push) begin
       flight_stamp_q[flight_wr_q] <= rd_stamp_i;
-      flight_slot_q[flight_wr_q]  <= rd_slot_i;
-      flight_last_q[flight_wr_q]  <= rd_last_i;
     end
   end
 
@@ -186,8 +195,15 @@ module ldr_scrub_wb
   always_ff @(posedge clk_i) begin
     if (queue_push) begin
       queue_addr_q[queue_wr_q]  <= keep_addr_q;
-      queue_stamp_q[queue_wr_q] <= keep_stamp_q;
       queue_share_q[queue_wr_q] <= keep_share;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      queue_stamp_q <= '{default: '0};
+    end else if (queue_push) begin
+      queue_stamp_q[queue_wr_q] <= keep_stamp_q;
     end
   end
 
