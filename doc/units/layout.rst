@@ -184,11 +184,12 @@ flow's own sum of its steps, and memory its peak.
        ``accuse_threshold_i`` to the health word output
    * - ``scx``
      - 4,096-cycle frames
-     - 56,817 after synthesis
-     -
-     -
-     - not finished: the detailed router was killed for lack of memory twice, at 12.4 and
-       16.3 GB, beside other runs
+     - 60,594, 7,293 µm²
+     - +17.4 / +205.7 ps
+     - +102.6 / +50.6 ps
+     - passes: 0 DRC violations after six router passes (21,799 after the first),
+       140 minutes, 17.8 GB, run beside small layouts only. Two earlier runs were killed
+       for memory beside other runs
    * - ``axi``
      - one group, no memory
      - not run
