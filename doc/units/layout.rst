@@ -59,6 +59,9 @@ Make targets
      - synthesis at 2^12 words and 512-cycle frames, then the two gate-level tests
        below
      - both tests print ``PASS``
+   * - ``gls-rtl``
+     - the four-copy gate-level test below on the RTL, in Verilator
+     - the test prints ``PASS``
 
 ``syn/check_reports.py`` reads the flow's reports for ``synth`` and ``pnr``. It fails on
 a missing report or section, a line it cannot parse or any violation, and it prints the
@@ -108,9 +111,11 @@ next RMW heads of a group.
 The falling-edge stage of the marker synchronizer is timed by default as a half-period
 path into the rising-edge retiming flop. It is not the worst path of either run.
 
-Layout runs (``make pnr``), each at 480 MHz with the corners WC and BC and three
-threads, two side by side on a machine shared with simulation runs. Run time is the
-flow's own sum of its steps, and memory its peak.
+Layout runs (``make pnr``), each at 480 MHz with the corners WC and BC and two to four
+threads (``FLOW_CORES``), up to four side by side on a machine shared with simulation
+runs. Run time is the flow's own sum of its steps, and memory its peak. A run stopped in
+the detailed router was resumed from the global route, so its time counts the last
+router run only. Every unit was laid out on its final RTL except those noted below.
 
 .. list-table::
    :header-rows: 1
@@ -126,13 +131,18 @@ flow's own sum of its steps, and memory its peak.
      - 23,678, 3,290 µm²
      - +99.0 / +684.0 ps
      - +27.9 / +25.2 ps
-     - passes: every net routed, 0 DRC violations, 106 minutes, 7.9 GB
+     - passes: every net routed, 0 DRC violations, 106 minutes, 7.9 GB, on an earlier
+       RTL of the link whose commit was not recorded. A run on the final RTL was stopped
+       in the detailed router to leave memory for the exchange's run, and was not
+       repeated
    * - ``codec``
      - encoder and decoder
      - 4,272, 545 µm²
      - +45.2 / +245.3 ps
      - +9.5 / +19.5 ps
-     - passes: 0 DRC violations, 12 minutes, 2.3 GB
+     - passes: 0 DRC violations, 12 minutes, 2.3 GB, on the codec's final RTL before the
+       package changes of the release point and the band setting, whose names the codec
+       does not use
    * - ``share``
      - 2^13 words, one macro per bank
      - 28,150, 16,840 µm²
@@ -173,7 +183,8 @@ flow's own sum of its steps, and memory its peak.
      - +22.2 / +23.7 ps
      - fails setup at WC by 39.2 ps from ``res_tx_slot_i`` to ``wb_lost_o``, an
        input-to-output path that pays both port budgets, after the registered stamp took
-       the first run's −149.0 ps. 0 DRC violations, 13 minutes, 2.0 GB
+       the first run's −149.0 ps. 0 DRC violations, 13 minutes, 2.0 GB. Both runs were
+       on the RTL before the write-back stamps got their reset
    * - ``fault``
      - 4,096-cycle frames
      - 12,361, 1,655 µm²
@@ -197,21 +208,24 @@ flow's own sum of its steps, and memory its peak.
      -
      - stopped when the disk filled up
 
-A layout of the whole block is beyond the memory of the shared machine (about 18 GB for
-60,000 cells).
+A layout of the whole block is beyond the memory of the shared machine (the exchange's
+60,594 cells took 17.8 GB).
 
 Gate-level simulation
 ---------------------
 
 ``make gls`` synthesizes the block at 2^12 words, 512-cycle frames and one group
-(242,394 cells with four macros on the final RTL) and runs two tests on that netlist in Icarus:
+(242,667 cells with four macros on the final RTL) and runs two tests on that netlist in Icarus:
 
 * ``ldr_gls_top`` (``dv/gls``) wires four copies of the netlist through the PHY models,
   with core clocks up to 100 ppm apart. After the clusters are released each channel
   writes six four-beat bursts, waits for every B response and reads them back to back.
   It checks every beat against the written pattern, OKAY responses, IDs and RLAST, and
   a first beat exactly ``ReadLatency`` (32) cluster cycles after its AR handshake, the
-  same in every channel. The same testbench passes on the RTL.
+  same in every channel. It prints when each channel leaves cluster reset, and in a
+  netlist run it fails at once on a cluster reset that is neither high nor low, which
+  would otherwise hold the run until its time-out of 300 frames. The same testbench
+  passes on the RTL in Verilator (``make gls-rtl``).
 * ``ldr_gls_reset`` starts one copy from unknown state (every flop and macro output X)
   with all inputs driven and holds reset for 20 cycles. Every ready, valid, reset,
   interrupt and APB response output and the link lines must be known from the second
@@ -229,9 +243,17 @@ Four copies are simulated in Icarus rather than Verilator, because Verilator had
 finished elaborating the four netlists after 30 minutes. Icarus runs at a few cycles per
 second on four copies, so the test is kept to one short write and read sequence.
 
-Both tests passed on a netlist of the previous release's RTL, at a latency of 31
-(``ldr_gls_top`` in 21.5 minutes, ``ldr_gls_reset`` in 3.0 minutes, every control output
-known from reset cycle 2 to cycle 1,219). On the final RTL ``make gls`` synthesized the
-netlist above, and its four-copy run had not finished after 50 minutes on a machine
-loaded with layouts and CI runs when these figures were taken, so no netlist of the final
-RTL has been simulated.
+On a netlist of the final RTL both tests pass (``make gls``, 31 minutes on a machine
+running layouts beside it). In ``ldr_gls_top`` every channel leaves cluster reset 2,066 or
+2,067 cycles after its core reset, as in the RTL run, and the four-copy run takes 18
+minutes. ``ldr_gls_reset`` finds every control output known from reset cycle 2 to cycle
+1,219 and takes 3 minutes.
+
+The first run on this RTL never released the clusters. The write-back stamps of empty
+slots held X, and the synthesized gates of the age compares let it into the rebuild
+write-back's loss count from the first locked cycle, where the RTL masks it. From there
+it reached the health word and, through the record vote, the agreed health of every
+channel, so the start edge left ``cluster_rst_o`` unknown. Real flops power up as 0 or 1,
+so this was an artefact of the four-state simulation, but the stamps now have a reset so
+that the netlist can be simulated. ``ldr_gls_reset`` could not show it, because its
+single copy never locks.

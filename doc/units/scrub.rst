@@ -162,8 +162,10 @@ Reset
 -----
 
 Every control register is reset: the pointer, busy, error and done, the read lists and
-the write-back queues. The stored addresses, stamps and shares are not reset.
-``rd_valid`` and ``wr_valid`` are low in reset.
+the write-back queues. The stored stamps are reset as well, because the synthesized age
+compares pass an unknown stamp of an empty slot into ``lost`` in a gate-level simulation,
+where the RTL masks it. The stored addresses and shares are not reset. ``rd_valid`` and
+``wr_valid`` are low in reset.
 
 Assertions
 ----------
