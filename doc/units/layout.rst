@@ -163,11 +163,11 @@ router run only. Every unit was laid out on its final RTL except those noted bel
      - passes: 0 DRC violations, 18 minutes, 2.9 GB
    * - ``regs``
      - 4,096-cycle frames
-     - 19,456, 2,452 µm²
-     - +202.7 / +318.3 ps
-     - +37.2 / +41.5 ps
-     - passes: 0 DRC violations, 39 minutes, 6.1 GB, on the RTL before the output of the
-       coming frame's accusation threshold was added (one assignment)
+     - 19,327, 2,443 µm²
+     - +164.7 / +298.1 ps
+     - +28.5 / +40.6 ps
+     - passes on the final RTL: 0 DRC violations, 57 minutes, 6.0 GB. The detailed router
+       was stopped once for memory and resumed from the global route
    * - ``arb``
      - 3 groups
      - 13,945, 1,835 µm²
@@ -203,10 +203,12 @@ router run only. Every unit was laid out on its final RTL except those noted bel
        for memory beside other runs
    * - ``axi``
      - one group, no memory
-     - not run
-     -
-     -
-     - stopped when the disk filled up
+     - 32,723, 4,370 µm²
+     - +29.2 / +241.4 ps
+     - +42.5 / +49.0 ps
+     - passes: 0 DRC violations, 67 minutes, 10.1 GB. The detailed router was stopped
+       once for memory beside the exchange's run and resumed from the global route. An
+       earlier run stopped when the disk filled up
 
 A layout of the whole block is beyond the memory of the shared machine (the exchange's
 60,594 cells took 17.8 GB).

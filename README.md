@@ -133,11 +133,12 @@ sizes, bounded, 12 minutes), `make frame-overtake-old` (the overtaking run that 
 write path of two processing groups), `make synth` (full-size synthesis at `Groups` = 3
 with setup slack per clock; `LDR_GROUPS=1` for one group), `make pnr UNIT=...` (one unit
 through the whole flow and the report check, for link, axi, arb, share, codec, xsched,
-frame, scx, scrub, fault and regs), `make timing` (the block up to the floorplan at 2^13 words)
-and `make gls` (gate-level tests in Icarus, about 45 minutes). A layout of the whole
-block does not fit the 24 GiB of the reference machine (about 18 GB for 60,000 cells,
-and the block has 232,000 cells at 2^13 words), so layout runs unit by unit, as
-`doc/units/layout.rst` describes.
+frame, scx, scrub, fault and regs), `make timing` (the block up to the floorplan at 2^13 words),
+`make gls` (gate-level tests in Icarus, 31 minutes) and `make gls-rtl` (the four-copy
+gate-level test on the RTL in Verilator, about 2 minutes). A layout of the whole block does
+not fit the 24 GiB of the reference machine (the exchange's 60,594 cells took 17.8 GB, and
+the gate-level netlist of the block has 242,667 cells at 2^12 words and one group), so
+layout runs unit by unit, as `doc/units/layout.rst` describes.
 
 The tools are those of the machine image (Verilator 5.052, slang, Yosys 0.69 with
 SymbiYosys and eqy, OpenROAD flow scripts, Icarus Verilog, rumur); `.ci/run` installs
@@ -149,7 +150,7 @@ map no longer match each other or the register table in `doc/interface.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| first-beat read latency | one constant, at most 32 cycles, zero variance | 32 cycles in every one of 83,111 reads over the 62 one-group top-level tests and 28,923 reads over the 15 tests at two and three groups (each group on its own), variance 0 | `coverage` (top-level tests) |
+| first-beat read latency | one constant, at most 32 cycles, zero variance | 32 cycles in every one of 89,707 reads over the 62 one-group top-level tests and 28,923 reads over the 15 tests at two and three groups (each group on its own), variance 0 | `coverage` (top-level tests) |
 | R beats in back-to-back 8-beat read bursts | at least 97% of cycles | 97.68% at a 4,096-cycle frame with one group, the most the schedule allows (4,000 processor slots); over three groups streaming together the figure is from an earlier release and was not rerun at latency 32 | `coverage` (`top_throughput_full`), `test-top-groups-full` |
 | spread of fault-free frame edges, ±100 ppm, one two-faced channel | 3 cycles | with the wide band (reset value): 1.98 cycles (4,096-cycle frames, two-faced), 2.25 (4,096, early at one neighbour and late at another), 3.00 (4,096, silent channel, link phases 0 and 0.95 of a cycle, just within the test's 3-cycle check), 2.36 at most over the 512-cycle runs, and 1.82, 2.28 and 1.54 cycles in the overtaking tests against the band's 4-cycle bound; the 3-cycle bound is proved only for the narrow band (known issues) | `coverage` (top-level skew tests) |
 | the same, frame unit alone, all sign combinations of ±100 ppm | 3 cycles | narrow band within its phase set: 2.75 cycles at most (two-faced, steered overtaking moves), 2.51 (phase 0 sweeps), 3.22 with a lost marker against its 4-cycle bound; wide band: 3.36 cycles at most against its 4-cycle bound, 3.70 with lost markers against 5 (`doc/test_plan.rst`, `doc/units/frame.rst`) | `test-frame` |
@@ -157,16 +158,16 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 to 33.45 million (2^10 words) and 33.07 million (2^8 words, 1,024-cycle frames) | `coverage` (`top_scrub_cover`), `test-scrub` |
 | full-size synthesis, 2^19 words, slow corner before placement, `Groups` = 3 | no negative setup slack at 480 MHz | core clock +144.3 ps (scrub write-back queue into the share write queue), receive clocks +336.7 ps, crossings +254.6 ps; 334,508 cells with 256 macros, 902,684 µm²; port-to-port paths from `rst_ni` only, 244 ps at most | `synth` |
 | the same, `Groups` = 1 | no negative setup slack at 480 MHz | core clock +125.7 ps, receive clocks +257.0 ps, crossings +287.3 ps; 260,141 cells, 892,546 µm²; port-to-port paths from `rst_ni` only, 181 ps at most | `synth LDR_GROUPS=1` |
-| setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by link, codec, frame and xsched; arb −66.9 ps at WC; see the layout table | `pnr UNIT=...` |
+| setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by axi, scx, fault, link, codec, share, xsched, frame and regs; missed by arb (hold at BC, −3.7 ps) and scrub (setup at WC, −39.2 ps); see the layout table | `pnr UNIT=...` |
 | line and branch coverage, every unit and the block | 90% each | lines 1,228 of 1,230 (99.8%), branches 757 of 757 (100%); every unit at 99.0% or more (table below) | `coverage` |
 | test-plan cover points | every point hit | all 7 hit | `coverage` |
 | one-line RTL mutants | 30, at most two waived | 67 drawn over eleven units and 3 written by hand for the half-cycle marker codes and the frame clock's band (rows 90 to 92), 8 removed (3 do not build, 5 lines gone); of the 62 in the table 60 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
-| gate-level tests of the synthesized netlist (2^12 words, 512-cycle frames, one group) | one top-level test passes, every control output known after reset from X | not measured on the final RTL: its netlist (242,394 cells) was synthesized, and the four-copy Icarus run had not finished after 50 minutes beside other jobs when these figures were taken. The last passing run was of the previous release's RTL at latency 31 | `gls` |
-| CI run time | 120 minutes on 2 cores, about 30 on 8 | 17.1 minutes (1,027 s) on 8 cores on the final tree from a clean clone, beside a gate-level Icarus run (547 passed, 0 failed, 1 known failure); a 2-core run pinned with taskset beside layouts and other CI runs, on an earlier tree, finished the coverage step in about 45 minutes and was then stopped on two failures that the final tree fixes or lists, so the 2-core time of a whole run is not known | `.ci/run` |
+| gate-level tests of the synthesized netlist (2^12 words, 512-cycle frames, one group) | one top-level test passes, every control output known after reset from X | both pass on a netlist of the final RTL (242,667 cells): four copies write and read back six bursts at latency 32 with every channel released 2,066 or 2,067 cycles after its core reset, and every control output is known from reset cycle 2 to cycle 1,219 | `gls` |
+| CI run time | 120 minutes on 2 cores, about 30 on 8 | 87.3 minutes (5,240 s) pinned to 2 cores with taskset, with an empty HOME, beside layout runs on the other six cores (548 passed, 0 failed, 2 known failures), on the tree before the reset of the write-back stamps and the gate-level testbench's release messages; alone on 8 cores, 11.8 minutes (706 s) on an earlier tree with the same RTL but for the stamp reset | `.ci/run` |
 
 Layout runs (`make pnr`, stock OpenROAD flow on ASAP7, WC and BC corners, 480 MHz, two to four
-threads, two runs side by side on a machine shared with simulation; time and memory are
-the flow's own figures, and `doc/units/layout.rst` gives the RTL of each run):
+threads, up to four runs side by side on a machine shared with simulation; time and memory
+are the flow's own figures, and `doc/units/layout.rst` gives the RTL of each run):
 
 | unit | size | cells | area | setup WC / BC | hold WC / BC | router DRC | time, memory | make target |
 |---|---|---|---|---|---|---|---|---|
@@ -175,12 +176,12 @@ the flow's own figures, and `doc/units/layout.rst` gives the RTL of each run):
 | share | 2^13 words, 4 macros | 28,150 | 16,840 µm² | +3.8 / +238.6 ps | +73.5 / +12.5 ps | 0 | 69 min, 14.2 GB | `pnr UNIT=share` |
 | xsched | 4,096-cycle frames | 5,313 | 731 µm² | +127.6 / +272.1 ps | +21.8 / +16.3 ps | 0 | 13 min, 2.2 GB | `pnr UNIT=xsched` |
 | frame | 4,096-cycle frames | 8,310 | 994 µm² | +146.2 / +366.1 ps | +29.8 / +18.1 ps | 0 | 18 min, 2.9 GB | `pnr UNIT=frame` |
-| regs | 4,096-cycle frames | 19,456 | 2,452 µm² | +202.7 / +318.3 ps | +37.2 / +41.5 ps | 0 | 39 min, 6.1 GB | `pnr UNIT=regs` |
+| regs | 4,096-cycle frames | 19,327 | 2,443 µm² | +164.7 / +298.1 ps | +28.5 / +40.6 ps | 0 | 57 min, 6.0 GB | `pnr UNIT=regs` |
 | scrub | 4,096-cycle frames, 2^13 words | 4,505 | 599 µm² | −39.2 / +200.4 ps (miss) | +22.2 / +23.7 ps | 0 | 13 min, 2.0 GB | `pnr UNIT=scrub` |
 | fault | 4,096-cycle frames | 12,361 | 1,655 µm² | +203.5 / +333.5 ps | +24.4 / +44.1 ps | 0 | 45 min, 4.3 GB | `pnr UNIT=fault` |
 | arb | 3 groups | 13,945 | 1,835 µm² | +3.0 / +203.7 ps | 0.0 / −3.7 ps (miss) | 0 | 53 min, 5.1 GB | `pnr UNIT=arb` |
-| axi | one group | not finished: stopped when the disk filled up | | | | | | `pnr UNIT=axi` |
-| scx | 4,096-cycle frames | not finished: the detailed router was killed for memory twice beside other runs, at 12.4 and 16.3 GB | | | | | | `pnr UNIT=scx` |
+| axi | one group | 32,723 | 4,370 µm² | +29.2 / +241.4 ps | +42.5 / +49.0 ps | 0 | 67 min, 10.1 GB | `pnr UNIT=axi` |
+| scx | 4,096-cycle frames | 60,594 | 7,293 µm² | +17.4 / +205.7 ps | +102.6 / +50.6 ps | 0 | 140 min, 17.8 GB | `pnr UNIT=scx` |
 
 Coverage per unit (`make coverage`, Verilator line points and branches, bound checkers
 and testbench code excluded, two exclusions listed in `dv/cover/exclusions.txt`):
@@ -259,20 +260,19 @@ Proofs (`formal` in CI unless marked):
   its induction did not close (stopped after 15 minutes with bitwuzla). The invariants
   it rests on are proved by induction at the package sizes outside CI. The concurrent
   form of the property runs in every top-level test.
-- Layout is incomplete. The link, codec, share, xsched, frame and registers layouts pass
-  (the registers on the RTL before its output of the coming frame's accusation threshold).
-  After two runs each, the arbiter fails hold at BC by 3.7 ps on a register-to-port path
-  and the scrubber fails setup at WC by 39.2 ps on an input-to-output path. The fault
-  policy's run on its final RTL and the AXI front end's run stopped when the disk filled
-  up, and the
-  exchange's detailed router was killed for lack of memory twice beside other runs. Hold
-  is not checked on the paths between the receive clocks and the core clock.
+- Two layouts miss timing after two runs each: the arbiter fails hold at BC by 3.7 ps on
+  a register-to-port path, and the scrubber fails setup at WC by 39.2 ps on an
+  input-to-output path (its runs were on the RTL before the write-back stamps got their
+  reset). The link's passing layout is of an earlier link RTL whose commit was not
+  recorded. Its rerun on the final RTL was stopped in the detailed router to leave memory
+  for the exchange's run and was not repeated. Hold is not checked on the paths between
+  the receive clocks and the core clock.
 - The vote of the agreed settings is timed only in the full-size synthesis runs, which
   have ideal clocks and no wires.
-- The gate-level tests have not been run on a netlist of the final RTL (its four-copy
-  Icarus run had not finished when these figures were taken), so the latency of 32 and
-  the new registers are simulated as RTL only. The gate-level tests run in Icarus on a
-  testbench of their own, because Verilator did not finish elaborating four netlists.
+- The gate-level tests run in Icarus on a testbench of their own, because Verilator did
+  not finish elaborating four netlists. They run one short write and read sequence at
+  zero delay, and the reset test's single copy never locks, so X that appears only once
+  a channel locks is found by the four-copy test alone.
 - The decoder proofs with two or more erasures and with double errors did not finish
   within six minutes. These cases are covered by the codec testbench.
 - A data flit's CRC coset follows its slot modulo 4, so a net slip of four flits, or a
