@@ -158,12 +158,12 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 to 33.45 million (2^10 words) and 33.07 million (2^8 words, 1,024-cycle frames) | `coverage` (`top_scrub_cover`), `test-scrub` |
 | full-size synthesis, 2^19 words, slow corner before placement, `Groups` = 3 | no negative setup slack at 480 MHz | core clock +144.3 ps (scrub write-back queue into the share write queue), receive clocks +336.7 ps, crossings +254.6 ps; 334,508 cells with 256 macros, 902,684 µm²; port-to-port paths from `rst_ni` only, 244 ps at most | `synth` |
 | the same, `Groups` = 1 | no negative setup slack at 480 MHz | core clock +125.7 ps, receive clocks +257.0 ps, crossings +287.3 ps; 260,141 cells, 892,546 µm²; port-to-port paths from `rst_ni` only, 181 ps at most | `synth LDR_GROUPS=1` |
-| setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by axi, scx, fault, link, codec, share, xsched, frame and regs; missed by arb (hold at BC, −3.7 ps) and scrub (setup at WC, −39.2 ps); see the layout table | `pnr UNIT=...` |
-| line and branch coverage, every unit and the block | 90% each | lines 1,228 of 1,230 (99.8%), branches 757 of 757 (100%); every unit at 99.0% or more (table below) | `coverage` |
+| setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by axi, scx, fault, link (on an earlier link RTL), codec, share, xsched, frame and regs; missed by arb (hold at BC, −3.7 ps) and scrub (setup at WC, −39.2 ps); see the layout table | `pnr UNIT=...` |
+| line and branch coverage, every unit and the block | 90% each | lines 1,234 of 1,236 (99.8%), branches 761 of 761 (100%); every unit at 99.0% or more (table below) | `coverage` |
 | test-plan cover points | every point hit | all 7 hit | `coverage` |
 | one-line RTL mutants | 30, at most two waived | 67 drawn over eleven units and 3 written by hand for the half-cycle marker codes and the frame clock's band (rows 90 to 92), 8 removed (3 do not build, 5 lines gone); of the 62 in the table 60 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
 | gate-level tests of the synthesized netlist (2^12 words, 512-cycle frames, one group) | one top-level test passes, every control output known after reset from X | both pass on a netlist of the final RTL (242,667 cells): four copies write and read back six bursts at latency 32 with every channel released 2,066 or 2,067 cycles after its core reset, and every control output is known from reset cycle 2 to cycle 1,219 | `gls` |
-| CI run time | 120 minutes on 2 cores, about 30 on 8 | 87.3 minutes (5,240 s) pinned to 2 cores with taskset, with an empty HOME, beside layout runs on the other six cores (548 passed, 0 failed, 2 known failures), on the tree before the reset of the write-back stamps and the gate-level testbench's release messages; alone on 8 cores, 11.8 minutes (706 s) on an earlier tree with the same RTL but for the stamp reset | `.ci/run` |
+| CI run time | 120 minutes on 2 cores, about 30 on 8 | 30.1 minutes (1,807 s) alone on 8 cores on the final tree from a clean clone with an empty HOME (548 passed, 0 failed, 2 known failures); 87.3 minutes (5,240 s) pinned to 2 cores with taskset, beside layout runs on the other six cores (548 passed, 0 failed, 2 known failures), on the tree before the reset of the write-back stamps and the gate-level testbench's release messages | `.ci/run` |
 
 Layout runs (`make pnr`, stock OpenROAD flow on ASAP7, WC and BC corners, 480 MHz, two to four
 threads, up to four runs side by side on a machine shared with simulation; time and memory
@@ -197,7 +197,7 @@ and testbench code excluded, two exclusions listed in `dv/cover/exclusions.txt`)
 | frame | 125/125 | 92/92 |
 | scx | 105/105 | 44/44 |
 | fault | 202/204 | 122/122 |
-| scrub | 42/42 | 62/62 |
+| scrub | 48/48 | 66/66 |
 | regs | 196/196 | 46/46 |
 | top, packages, interfaces and synchronizers | 9/9 | 8/8 |
 
