@@ -60,3 +60,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.55
+
+# Hold repair aims 20 ps past zero, because the fast-corner hold slack after routing
+# came out a few picoseconds below the repaired figure on register-to-port paths.
+export HOLD_SLACK_MARGIN ?= 20
