@@ -1,4 +1,5 @@
 rtl/ldr_pkg.sv
+rtl/ldr_t2_pkg.sv
 rtl/ldr_time_if.sv
 rtl/ldr_sched_if.sv
 rtl/ldr_cfg_if.sv
@@ -20,5 +21,11 @@ rtl/ldr_regcfg_if.sv
 rtl/ldr_fstat_if.sv
 rtl/ldr_sstat_if.sv
 rtl/ldr_rebuild_if.sv
+rtl/ldr_t2slot_if.sv
+rtl/ldr_t2push_if.sv
+rtl/ldr_t2fetch_if.sv
+rtl/ldr_t2land_if.sv
+rtl/ldr_t2stat_if.sv
+rtl/ldr_t2ctl_if.sv
 -f rtl/ldr_units.f
 rtl/ldr_top.sv

@@ -1,0 +1,15 @@
+// One source's pushes into the tier-2 pending-write buffer.
+interface ldr_t2push_if;
+  import ldr_pkg::*;
+  import ldr_t2_pkg::*;
+
+  logic                       valid;
+  logic                       ready;  // low when the buffer refuses, the same in every channel
+  t2_word_addr_t              addr;
+  logic          [ShareW-1:0] share;
+  logic                       writeback;  // scrub or rebuild write-back, dropped if stale
+  logic          [StampW-1:0] stamp;  // lookup stamp of the read behind a write-back
+
+  modport src(output valid, input ready, output addr, output share, output writeback, output stamp);
+  modport t2(input valid, output ready, input addr, input share, input writeback, input stamp);
+endinterface
