@@ -674,6 +674,170 @@ budgets leave.
 Every one of these paths runs from ``rst_ni`` only. No bus payload, valid or select
 reaches an output in the same cycle. ``make synth`` lists the paths with their delays.
 
+Second tier ports and parameters
+--------------------------------
+
+The second tier is specified but its RTL is not yet built, so the ports and parameters
+below are not yet on ``ldr_top``. Its behaviour is given in :doc:`specification`,
+section Second tier. The shared constants are in ``ldr_t2_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``T2WordsLog2``
+     - 28
+     - log2 of the tier-2 words, the same in every channel; tests use 12
+   * - ``T2ShareBase``
+     - ``0``
+     - byte address of the share region at the manager, a multiple of 2,048
+   * - ``MgrAddrW``
+     - 32
+     - manager address width, at least ``T2WordsLog2 + 2`` and enough for the base
+   * - ``T2FetchSlots``
+     - 1040
+     - acceptance to the transmit slot of a tier-2 read's first beat, at most
+       ``FrameCycles - 128``; tests use 256 at 512-cycle frames
+   * - ``PwbLeaveSlots``
+     - 1088
+     - close of a pending write to its leave from the buffer; tests use 304 at
+       512-cycle frames
+
+Share ``w`` of this channel is held at manager byte address ``T2ShareBase + 4 w``.
+No register changes the base, so the zero fill, a restart and every later access use
+the same region.
+
+Tier-2 target, per group
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each group has a second AXI4 target for the tier-2 window, with the same channels,
+directions and handshake rules as ``s_axi_*`` and the widths below. Every port is a
+packed vector ``[Groups-1:0][W-1:0]`` whose slice ``g`` belongs to group ``g``. The
+tier-2 window holds ``2**T2WordsLog2`` words, and with ``T2WordsLog2`` below 28 the word
+address is taken from the low bits of ``AxADDR[30:3]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width per group
+   * - ``s2_axi_awid_i``, ``s2_axi_arid_i``
+     - in
+     - ``IdW``
+   * - ``s2_axi_awaddr_i``, ``s2_axi_araddr_i``
+     - in
+     - 31
+   * - ``s2_axi_awlen_i``, ``s2_axi_arlen_i``
+     - in
+     - 8
+   * - ``s2_axi_awsize_i``, ``s2_axi_arsize_i``, ``s2_axi_awprot_i``, ``s2_axi_arprot_i``
+     - in
+     - 3
+   * - ``s2_axi_awburst_i``, ``s2_axi_arburst_i``
+     - in
+     - 2
+   * - ``s2_axi_awlock_i``, ``s2_axi_arlock_i``
+     - in
+     - 1
+   * - ``s2_axi_awcache_i``, ``s2_axi_arcache_i``
+     - in
+     - 4
+   * - ``s2_axi_awvalid_i``, ``s2_axi_wvalid_i``, ``s2_axi_wlast_i``,
+       ``s2_axi_arvalid_i``, ``s2_axi_bready_i``, ``s2_axi_rready_i``
+     - in
+     - 1
+   * - ``s2_axi_wdata_i``
+     - in
+     - 64
+   * - ``s2_axi_wstrb_i``
+     - in
+     - 8
+   * - ``s2_axi_awready_o``, ``s2_axi_wready_o``, ``s2_axi_arready_o``,
+       ``s2_axi_bvalid_o``, ``s2_axi_rvalid_o``, ``s2_axi_rlast_o``
+     - out
+     - 1
+   * - ``s2_axi_bid_o``, ``s2_axi_rid_o``
+     - out
+     - ``IdW``
+   * - ``s2_axi_bresp_o``, ``s2_axi_rresp_o``
+     - out
+     - 2
+   * - ``s2_axi_rdata_o``
+     - out
+     - 64
+
+The target keeps the read, write and burst rules of the first tier: 8 read bursts
+outstanding, responses in order, INCR bursts of up to 16 beats, partial words written
+by read-modify-write through the exchange, and the same SLVERR answers for other bursts
+and 4 KiB crossings. Its first beat comes ``T2FetchSlots + 27`` cluster cycles after
+the AR handshake (1,067 at full size). Until tier 2 opens, every access is answered
+with SLVERR.
+
+Controller manager
+~~~~~~~~~~~~~~~~~~
+
+One AXI4 manager per channel leads to the LPDDR5 controller. It runs on ``clk_i`` in
+every cycle, slack cycles included, and is reset by ``rst_ni``. The controller's port
+must be reset with the channel's core reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+   * - ``m_axi_awid_o``, ``m_axi_arid_o``, ``m_axi_bid_i``, ``m_axi_rid_i``
+     - out, out, in, in
+     - 6
+   * - ``m_axi_awaddr_o``, ``m_axi_araddr_o``
+     - out
+     - ``MgrAddrW``
+   * - ``m_axi_awlen_o``, ``m_axi_arlen_o``
+     - out
+     - 8, at most 15
+   * - ``m_axi_awsize_o``, ``m_axi_arsize_o``
+     - out
+     - 3, always 2 (4 bytes)
+   * - ``m_axi_awburst_o``, ``m_axi_arburst_o``
+     - out
+     - 2, always INCR
+   * - ``m_axi_awlock_o``, ``m_axi_arlock_o``
+     - out
+     - 1, always 0
+   * - ``m_axi_awcache_o``, ``m_axi_arcache_o``
+     - out
+     - 4, always ``4'b0011``
+   * - ``m_axi_awprot_o``, ``m_axi_arprot_o``
+     - out
+     - 3, always ``3'b000``
+   * - ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_wlast_o``, ``m_axi_arvalid_o``,
+       ``m_axi_bready_o``, ``m_axi_rready_o``
+     - out
+     - 1
+   * - ``m_axi_awready_i``, ``m_axi_wready_i``, ``m_axi_arready_i``, ``m_axi_bvalid_i``,
+       ``m_axi_rvalid_i``, ``m_axi_rlast_i``
+     - in
+     - 1
+   * - ``m_axi_wdata_o``, ``m_axi_rdata_i``
+     - out, in
+     - 32, one share per beat
+   * - ``m_axi_wstrb_o``
+     - out
+     - 4, always ``4'hF``
+   * - ``m_axi_bresp_i``, ``m_axi_rresp_i``
+     - in
+     - 2
+
+Every write uses ID 0, so writes and their B responses stay in push order. A read's ID
+names its landing entry and allocation (``t2_tag_t``). The manager keeps at most 14
+reads and 12 writes outstanding, and ``m_axi_bready_o`` and ``m_axi_rready_o`` are high
+in every cycle outside reset. No request crosses a 4 KiB boundary. The
+controller must meet the worst case stated in :doc:`specification`, section Controller
+service time. Every handshake of ``s2_axi`` is independent of the ``m_axi`` inputs.
+
 Simulation access
 -----------------
 
