@@ -773,7 +773,8 @@ The target keeps the read, write and burst rules of the first tier: 8 read burst
 outstanding, responses in order, INCR bursts of up to 16 beats, partial words written
 by read-modify-write through the exchange, and the same SLVERR answers for other bursts
 and 4 KiB crossings. Its first beat comes ``T2FetchSlots + 27`` cluster cycles after
-the AR handshake (1,067 at full size). Until tier 2 opens, every access is answered
+the AR handshake (1,067 at full size), with the exception for RREADY backpressure that
+the first target has. Until tier 2 opens, every access is answered
 with SLVERR.
 
 Controller manager

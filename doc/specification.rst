@@ -1236,3 +1236,608 @@ half-cycle step at or below the delay and nothing more. The narrow band meets it
 with a two-faced channel only on links whose phase is at most 6/64 cycle (195 ps) past that
 step. The start and late join are checked by simulation only, and no proof holds more than
 one frame clock RTL instance.
+
+Second tier
+-----------
+
+The RTL of the second tier is not yet built, and the ports of ``ldr_top`` do not yet
+include it. This section is the specification that the RTL, the reference model and the
+tests are written from. Its ports and parameters are listed in :doc:`interface`, section
+Second tier ports and parameters, and its constants are in ``ldr_t2_pkg``.
+
+Each channel has an LPDDR5 device behind a standard memory controller, and the four
+devices form a second fault-masked tier. A tier-2 word is 64 bits in the same (4,2) code,
+and channel ``k`` stores symbol ``k`` of each codeword as a 32-bit share in its own DRAM.
+A write is encoded locally and needs no exchange. A read exchanges shares and decodes them
+like a tier-1 read. The DRAM answers each channel at a different time, because of refresh,
+row misses and the controller's queue, so every DRAM access is local and its result enters
+lockstep only at a deadline fixed by the request. Nothing the cluster sees depends on when
+a controller answers.
+
+The tier-1 figures are unchanged: a read latency of 32 slots, R beats in at least 97% of
+cycles with tier 2 idle and the tier-2 scrub at its default, and the 34-million-cycle
+scrub bound, which are figures of the share SRAM. Tier 2 has its own figures below. None of
+the tier-2 figures has been measured, since the RTL does not exist.
+
+Ports and window
+~~~~~~~~~~~~~~~~
+
+Each group has a second AXI4 target, ``s2_axi_*``, for the tier-2 window of
+``2**T2WordsLog2`` words (2^28 at full size, 2 GiB of system data). It has 64-bit data and
+the rules of the first target: 8 read bursts outstanding, responses in order with IDs
+echoed, INCR bursts of up to 16 beats, partial words written by read-modify-write through
+the exchange, and one SLVERR response for bursts that are not INCR, are longer than 16
+beats or cross a 4 KiB boundary. A slow tier-2 read therefore never delays a tier-1
+response.
+
+Each channel has one AXI4 manager, ``m_axi_*``, to its controller. It has 32-bit data with
+one share per beat and INCR bursts of up to 16 beats, and it runs on the core clock in
+every cycle, slack cycles included. Every write uses ID 0, so the controller returns the B
+responses in push order. A read uses the ID of its landing entry (``t2_tag_t``). Share
+``w`` is held at byte address ``T2ShareBase + 4 w``. The base is a parameter and a multiple
+of 2,048, so a tier-2 burst, which stays within a 4 KiB page of the window, never has
+its shares cross a 4 KiB boundary at the manager. No register changes the base.
+
+Controller service time
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every deadline of tier 2 rests on one stated worst case of the controller, an integration
+requirement. With at most 26 requests outstanding at the manager (14 reads and 12 writes,
+each of at most 16 beats), the controller returns the last R beat of a read, or the B of a
+write, within ``T2ServiceCycles`` = 1,024 core cycles (2.13 µs at 480 MHz) of the cycle
+in which its AR or AW is first presented. The block never has more requests outstanding
+than that, and the testbench's controller models draw their latency up to this bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - cycles
+     - basis
+   * - queue entry, scheduling, PHY and return path
+     - 64
+     - 133 ns through the controller and PHY
+   * - one all-bank refresh
+     - 144
+     - tRFCab of 280 ns for a 16 Gb die, rounded to 300 ns
+   * - 25 requests ahead of this one
+     - 800
+     - each a row miss in the same bank, tRC of 60 ns plus a bus turnaround, 67 ns
+   * - 16 beats of this request on the 32-bit port
+     - 16
+     -
+   * - total
+     - 1,024
+     -
+
+The figure assumes an LPDDR5 device at 6,400 MT/s whose controller postpones no refresh,
+so that at most one all-bank refresh (or its per-bank equivalent) falls into any window
+of 2.2 µs against a refresh interval of 3.9 µs. It also assumes that this port alone uses
+the device and that the controller serves every request within the per-request time
+above whatever order it picks. Slots never outnumber cycles, so a bound in cycles holds in
+slots too.
+
+From issue-queue entry the service time is at most 1,028 cycles to the last R beat (one
+slot to the lookup, one to the earliest issue, and up to two behind requests that entered
+in the same slot). A write request is presented at most 2 cycles after it closes, so its
+B arrives at most 1,026 cycles after the close.
+
+Figures
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value at full size
+   * - ``T2FetchSlots``, acceptance to the first beat's transmit slot
+     - 1,040 slots
+   * - tier-2 read latency, AR handshake to first RVALID
+     - ``T2FetchSlots`` + 27 = 1,067 slots, one constant
+   * - tier-2 read throughput, back-to-back 16-beat bursts
+     - 128 beats per 1,056 slots, 12.1% of active cycles (about 0.47 GB/s)
+   * - pending-write buffer
+     - 12 requests of up to 16 words, leave time 1,088 slots after the close
+   * - processor writes admitted
+     - 96 words per 1,104 slots in aligned runs of 16 (8.7%), 6 scattered words per
+       1,088 slots (0.55%)
+   * - write-backs admitted
+     - 3 scrub blocks and 3 rebuild words per 1,104 slots, which covers 6 blocks and 7
+       rebuild words a frame
+   * - tier-2 scrub, default
+     - 4 blocks of 4 slots a frame, every word in 2^24 frames (143 s)
+   * - tier-2 scrub, largest setting
+     - 6 blocks of 4 slots a frame, every word in 95 s
+   * - tier-2 rebuild pass, largest rate
+     - 7 words a frame, 2^28 words in 327 s
+   * - zero fill
+     - one 16-beat write per 64 cycles, 2^30 cycles (2.24 s)
+
+``T2FetchSlots`` covers the read's path to its landing: acceptance in slot ``A``, issue
+queue in ``A + 1``, lookup in ``A + 2``, the DRAM read presented from ``A + 3`` and at most
+two cycles later, its last beat within 1,024 cycles, and the landing read two slots before
+launch. That needs 1,031 slots, and the remaining 9 are margin. The read pipeline from
+launch to RVALID is the tier-1 one, 27 slots. The latency holds for every fault, DRAM
+timing, refresh, erasure, CRC error and scrub case, and for every other group's traffic on
+either tier, because contention shows only as ARREADY low. ``T2FetchSlots`` must be at most
+``FrameCycles - 128``, so that the kind of every slot it reaches is already committed.
+Tests at 512-cycle frames use 256 slots with a controller model whose worst case is 240
+cycles, and a leave time of 304 slots.
+
+The read throughput is set by the 8 processor landing entries. Each is held from the
+acceptance to the launch of its last beat, at least 1,055 slots for a 16-beat burst, and
+tier-1 traffic takes none of the reserved slots.
+
+With tier 2 idle and the tier-2 scrub at its default, a full-size frame offers 4,000 - 16
+= 3,984 processor slots, 97.3% of active cycles. The largest tier-2 scrub setting leaves
+3,976 slots (97.1%), so the tier-1 figure of 97% holds at every setting. Tier-2 reads take
+processor slots that tier-1 reads then skip, so the tier-1 figure applies with tier 2 idle.
+
+Slot reservation
+~~~~~~~~~~~~~~~~
+
+``ldr_arb`` owns the slot map, because it already owns the processor slots and the rotation
+over groups. The map holds one bit for each of the next ``T2FetchSlots`` transmit slots, in
+flops, and shifts by one slot in every active cycle. A set bit marks a slot reserved for a
+tier-2 beat.
+
+* A tier-2 read accepted in slot ``A`` (a burst on ``s2_axi`` or a tier-2 RMW read) takes
+  transmit slot ``A + T2FetchSlots`` for its first beat. That slot must be a processor slot
+  and unreserved, and no earlier tier-2 burst may still be placing beats.
+* Its later beats take the next processor slots as they enter the map at the far end,
+  like a tier-1 burst at the near end. A burst placing beats there holds off every other
+  tier-2 acceptance until its last beat is placed.
+* Tier-1 bursts and RMW reads skip reserved slots, as they skip scrub slots. A tier-1
+  burst that meets a reserved slot shows an RVALID gap. A tier-1 AR handshake in slot
+  ``A`` also requires that transmit slot ``A + 5`` is unreserved.
+* Tier-2 acceptances have their own turn, kept and passed over the groups by the rule of
+  the tier-1 turn (section Read slots), with ``s2_axi`` ARVALID and waiting tier-2 RMW
+  reads as the requests. The two tiers place beats at different distances, so they never
+  ask for the same slot in one cycle, and the reservation of the far slot always comes
+  before the tier-1 beat that would meet it.
+
+``s2_axi`` ARREADY of group ``g`` in slot ``A`` requires that ``g`` owns the tier-2 turn,
+that the far slot is free as above, that a processor landing entry is free (8 entries,
+shared by the bursts and RMW reads of all groups), and the tier-1 front-end conditions of
+its own target: fewer than 8 bursts outstanding, room for 16 beats in its 128-beat R
+buffer, and no error burst sending beats.
+It is registered in ``A - 1`` from counts, the map and the schedule, which are identical in
+every fault-free channel, and it depends on no AXI input and no ``m_axi`` signal.
+
+The cross-group hazard rules (section Cross-group hazards) hold for tier-2 words with the
+tier as part of the word address. Tier-2 pushes go to the pending-write buffer through
+their own rotation over groups, one push a slot. A tier-2 RMW is in flight from its grant
+until its merged word is pushed or it retires as uncorrectable, so other groups' pushes to
+its word wait for about ``T2FetchSlots + 30`` slots.
+
+Reads
+~~~~~
+
+Every tier-2 read (processor beat, RMW read, scrub block or rebuild word) follows the same
+path.
+
+#. At its acceptance in slot ``A`` the read is given a landing entry, in acceptance order,
+   and enters the local issue queue in ``A + 1``. The queue holds every read that can be
+   outstanding (14), so it never refuses one. Scrub and rebuild reads are accepted by the
+   schedule ``T2FetchSlots`` slots before their slots, and their addresses are known a frame
+   ahead.
+#. In ``A + 2`` the read looks up the pending-write buffer for each of its words, as the
+   buffer stands after every push of an earlier slot. A word found there takes the newest
+   buffered share.
+#. The DRAM read is presented from ``A + 3``, never before the lookup, in queue order. The
+   manager never has more than 14 reads or 12 writes outstanding. A fault-free controller
+   answers in time, so in a fault-free channel a request never waits for this.
+#. Until the cut of each beat, slot ``n - 3`` for the beat of transmit slot ``n``, the entry
+   snoops every push to its words and takes the newest share pushed. A word with a buffered
+   or snooped share ignores the DRAM data.
+#. R beats are written into the landing entry named by their ID, each share to its word.
+#. In slot ``n - 2`` the beat's share is read from the landing entry, and in slot ``n`` it
+   is sent on the three links and enters the local delay line, as a tier-1 share.
+
+A beat's share is therefore the word as the pushes up to and including slot ``n - 3`` left
+it. A write that left the buffer before the lookup has its B, so the DRAM read sees it, and
+a later one is found in the buffer or snooped. Every fault-free channel takes the same share
+whatever order its controller serves reads and writes in.
+
+A beat whose share is not in its landing entry in slot ``n - 2`` is sent as a void control
+flit (kind 5, with the fields of a marker). It keeps the slot count, so every receiver
+treats it as the slot's flit and erases its share, and the channel erases its own share
+in its own decoder. A void flit is not a CRC error and not a missing flit, and it is
+counted on its own.
+
+The decoder takes the erasure mask of the slot's tier. A tier-1 slot erases the excluded
+channels and every missing, failed or void share. A tier-2 slot erases in addition every
+channel that is not a tier-2 holder. The tier of every slot is known from the slot map and
+the schedule, which are the same in every channel.
+
+Writes
+~~~~~~
+
+Every tier-2 push (a full word, a merged RMW result, or a scrub or rebuild write-back) is
+encoded locally and enters the pending-write buffer. A push joins the request opened by
+the previous slot's push of the same source when its word follows that push's word within
+one aligned 16-word block. Otherwise it opens a request. A request closes with its last
+push, which is the one that reaches the end of its block or is followed by a slot without
+a joining push. It is then sent to the manager as one INCR write of its words, in push
+order on ID 0.
+
+* The buffer holds 12 requests. Six of them are kept for write-backs, which at the largest
+  settings number at most 3 scrub blocks and 3 rebuild words in any 1,104 slots. Processor
+  pushes take the other 6. A processor push that would open a seventh processor request is
+  refused and presented again unchanged.
+* Every request leaves the buffer exactly ``PwbLeaveSlots`` (1,088) slots after its close,
+  whether or not its B has arrived. By then the controller's B is due (1,026 cycles).
+* A group's B response on ``s2_axi`` is sent once every word of the burst is pushed, as on
+  tier 1, and B responses keep AW order.
+
+The buffer takes one processor push and one write-back in a slot. Processor pushes come
+from the groups through the tier-2 rotation of ``ldr_arb``, and write-backs from
+``ldr_scrub``, which never waits. The level of the buffer, every refusal and every B to the
+cluster therefore depend only on the pushes, which are identical in every fault-free
+channel.
+
+Scrub and rebuild write back the share of every tier-2 word they read and correct, as on
+tier 1. A write-back is dropped if a push to its word entered the buffer in its read's
+lookup slot or later, up to its own push. The write-back of a word decoded in slot ``d`` is
+pushed in ``d + 1``, at most 1,069 slots after its lookup, and every entry stays in the
+buffer for at least 1,088 slots after its push, so the check always sees the pushes of its
+window. A write-back that would be pushed 1,088 slots or more after its lookup is lost and
+counted like a tier-1 lost write-back.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+Tier-1 and tier-2 words are separate, so requests on the two tiers never meet on a word.
+For two requests on one tier-2 word the outcome is as follows, and it is the same in every
+fault-free channel on the same cluster cycle. B responses are OKAY unless the read of an
+RMW is uncorrectable, in which case that write leaves the word unchanged and answers
+SLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - write, then a read whose AR handshake is after the write's B handshake
+     - the read returns the new value
+   * - read and a write of one group in flight at once
+     - each beat returns the word as the pushes up to its cut (``n - 3``) left it, old or
+       new
+   * - write and write of one group, full or partial, any IDs
+     - applied in AW order, B in AW order, as on tier 1
+   * - RMW and RMW of one group
+     - applied in AW order, the second merge reads the first
+   * - full write and full write of two groups
+     - the word holds one of the two, whole
+   * - full write of group A and partial write of group B
+     - A's data, or A's data with B's bytes, never B's bytes over the old word; A's data
+       with B's bytes whenever A's B handshake comes before B's AW handshake
+   * - RMW and RMW of two groups
+     - the bytes of both, the later merge on top where the strobes overlap
+   * - read of group A and write of group B
+     - each beat returns the word as the pushes up to its cut left it
+   * - scrub or rebuild write-back and any of the above
+     - nothing changes at the ports; the write-back is dropped if a push to the word entered
+       the buffer in its lookup slot or later
+   * - DRAM order of a read and a write to the word
+     - no effect; the read takes the buffered or snooped share, and a write that left the
+       buffer before the lookup has its B
+   * - zero fill and any request
+     - no request is answered before tier 2 opens; a joiner's fill may overwrite its own
+       shares, which are erased in every decoder until its tier-2 pass, and the pass
+       starts after the fill has ended
+   * - restart and writes not yet pushed
+     - never applied; a pushed word stays applied and leaves the buffer at its time
+   * - restart and a tier-2 read not yet launched
+     - cancelled; its DRAM read, if sent, completes at the manager and its data is
+       dropped by tag
+
+Errors
+~~~~~~
+
+Every tier-2 error is local to a channel, so it is counted and never changes what a
+fault-free channel's cluster sees.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - action
+   * - share not landed in slot ``n - 2``
+     - void flit sent, the share is an erasure in every decoder including the channel's
+       own, counted as a late share
+   * - R beat after the landing read of its beat (slot ``n - 2``), or for an entry since
+       given to another read
+     - dropped, counted as late data
+   * - R or B whose ID matches no outstanding request (for example after a reset)
+     - dropped, counted as stray
+   * - R beat with an error response
+     - data dropped, counted; the share is void unless a buffered or snooped share covers it
+   * - B after the request's leave time
+     - counted as a late B; the stale share is corrected by later reads and the scrub
+   * - B with an error response
+     - counted
+   * - processor push with the buffer full
+     - refused and presented again unchanged, in every fault-free channel alike
+   * - write-back pushed 1,088 slots or more after its lookup, or refused
+     - lost and counted; a lost tier-2 rebuild write-back fails the pass
+   * - ``s2_axi`` access before tier 2 opens
+     - answered SLVERR: a read takes a landing entry and the far slot like a one-beat read,
+       makes no DRAM read, and returns ``ARLEN + 1`` zero beats from the constant latency
+       on; a write consumes its data and writes nothing
+
+An illegal burst on ``s2_axi`` is answered in the same way at any time. A late share marks a
+fault of its channel, because a fault-free controller meets the stated worst case, and the
+code masks it like a corrupted share.
+
+Scrub and rebuild
+~~~~~~~~~~~~~~~~~
+
+The schedule gains a slot kind, tier-2 scrub (``SlotT2Scrub``). The agreed setting
+``T2_SCRUB.BLOCKS`` (0 to 6, default 4) gives the number of blocks of 4 slots a frame.
+Block ``b`` takes transmit slots ``S/2 + 2bS`` to ``S/2 + 2bS + 3``, with
+``S = FrameCycles / 16``, for ``b`` below the setting. It is a schedule setting, in force
+from the second frame edge after the write. A block reads four consecutive words with one
+4-beat DRAM read, accepted ``T2FetchSlots`` slots before its first slot. Block ``b`` of
+frame ``n`` reads words ``4 ((2^16 E + n) B + b) + i`` modulo ``2**T2WordsLog2``, where
+``B`` is the setting and ``E`` the tier-2 scrub epoch, which counts up at every edge where
+the frame number wraps to 0. The epoch travels in report slice 30, so a joined channel
+scrubs the same words. A joiner adopts the epoch at the edge after slice 30 of two adopted
+channels that agree on it is delivered. Until then it sends void flits in tier-2 scrub
+slots and writes nothing back. No tier-2 scrub read is made before tier 2 opens, and the
+slots then carry void flits in every channel. With the setting unchanged, every word is
+read within ``2**T2WordsLog2 / (4B)`` frames.
+
+A tier-2 rebuild pass uses the rebuild slots of the schedule at the agreed tier-2 rate
+``T2_REBUILD_RATE.RATE`` (0 to 3, default 3), one word a slot, each read accepted
+``T2FetchSlots`` before its slot. The rate is capped at 3 so that the write-backs fit their
+reserved room. A build with shorter frames clamps the agreed block count and rate to the
+values whose write-backs fit in any window of ``PwbLeaveSlots + 16`` slots (6 blocks and
+rate 3 at full size, 3 blocks and rate 2 at 512-cycle frames).
+
+After a reintegration the rebuild pass covers tier 1 and then tier 2. At the decision of a
+successful tier-1 pass the target is included, and if tier 2 is open the pass goes on as a
+tier-2 pass of the same target (``rebuild_tier2`` set). Its first word is read in the frame
+after the target's agreed health word first shows ``t2_filled``, so a fill never overwrites
+rebuilt shares. The target becomes a tier-2 holder at the decision of the tier-2 pass, by
+the tier-1 rule, and stays erased on tier-2 beats until then. An executed include command
+with tier 2 open starts a tier-2 pass of the target in the same way. A failed tier-2 pass
+leaves the target included on tier 1 but not a holder, and software repeats it through
+an exclude and a reintegrate command. A channel does not adopt while either pass runs.
+
+Start and fault policy
+~~~~~~~~~~~~~~~~~~~~~~
+
+After every core reset a channel fills its whole tier-2 region with zero shares (the zero
+word is a codeword) through the manager, at most one 16-beat write per 64 cycles, only
+while fewer than 26 requests are outstanding and never ahead of a waiting tier-2 request.
+The fill counts as done when every fill write has its B, and the channel then shows
+``t2_filled`` in its health word until its next core reset. At full size the fill takes
+2^30 cycles, so oscillator spread alone parts the fills of the four channels by up to 53
+frames.
+
+Tier 2 opens at a frame edge, decided from the agreed health words of the frame that ends
+there, when at least three adopted channels that are not excluded show ``t2_filled`` and
+either every such channel does or the fill watchdog has expired. The watchdog counts edges
+from the edge after the agreed health words first show three adopted channels filled, and
+it clears when they show fewer. The agreed setting
+``T2_FILL_WATCHDOG.FRAMES`` (default 64) covers the oscillator spread and 11 frames of
+reset-release spread. At the opening edge the holder mask is set to the filled channels.
+From that edge every adopted channel accuses each channel that was neither filled nor
+excluded at the opening, until that channel is excluded, so a late filler is excluded and
+comes back through a rebuild of both tiers. Until tier 2 opens every ``s2_axi`` access is
+answered SLVERR.
+
+The agreed tier-2 state travels in the present record. The health word gains
+``t2_filled`` (bit 5) and ``rebuild_tier2`` (bit 6), and record bits 159..156 carry the
+holder mask that the channel holds. Tier 2 is open while the holder mask is not empty. A
+channel leaving reset adopts the holder mask with the exclusion mask, from the same two
+channels, and a channel whose holder mask differs from the agreed one is accused like one
+whose exclusion mask differs. Exclusion removes the channel from the
+holder mask at the same edge. The three tier-2 settings take 13 of the spare bits of
+``settings_t`` (bits 56..44, ``t2_settings_t``) and are voted like the other policy
+settings. The command phase stays at 30 slots.
+
+The tier-2 counters travel in 16 more report slices, so with tier 2 built the report
+rotation takes 32 frames, every tier-1 slice is renewed once in 32 frames and
+``RestartHoldFrames`` becomes 34. Counters are 16 bits and saturate, and they are counted
+only while the channel is adopted and a tier-2 holder or the target of a tier-2 pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slice
+     - bits 15..0
+     - bits 31..16
+   * - 16
+     - late shares (void flits sent)
+     - late data
+   * - 17
+     - stray responses
+     - late B
+   * - 18
+     - read error responses
+     - write error responses
+   * - 19
+     - processor pushes refused
+     - tier-2 write-backs lost
+   * - 20, 21
+     - tier-2 symbol errors named for channels 0 to 3, two a slice
+     -
+   * - 22
+     - void flits received on link 0
+     - on link 1
+   * - 23
+     - void flits received on link 2
+     - tier-2 uncorrectable words
+   * - 24, 25
+     - first uncorrectable tier-2 word: address slice (word address in bits 27..0,
+       requester in 29..28, valid in 31), syndrome slice
+     -
+   * - 26, 27
+     - most recent uncorrectable tier-2 word
+     -
+   * - 28
+     - fill pointer, top 16 bits
+     - completed tier-2 scrub passes
+   * - 29
+     - uncorrectable words in the last tier-2 pass
+     - zero
+   * - 30
+     - tier-2 scrub epoch
+     - zero
+   * - 31
+     - zero
+     - zero
+
+Tier-2 lost write-backs are also added to the lost write-back count of the health word, so
+``WB_LOST`` shows a missed tier-2 scrub bound as well. A channel's tier-2 symbol errors and
+the void flits received from it add to its accusation count, like its tier-1 symbol errors
+and link errors, since the health word has no room for a separate tier-2 accusation.
+
+Resets
+~~~~~~
+
+* A restart flushes the ``s2_axi`` front ends in slot 0 of the new frame like the tier-1
+  ones: beats and B responses of requests accepted before the edge are discarded, partial
+  write bursts are dropped, waiting RMW reads are dropped, and a push refused by the buffer
+  is withdrawn. Every processor read and RMW read whose first beat has not been launched is
+  cancelled, and its landing entry and reservations are freed. A read with a beat launched
+  completes its exchange in its reserved slots, and an RMW whose read was launched merges
+  and pushes, as a tier-1 RMW past its exchange read does. The pending-write buffer with its
+  leave times, the scrub and rebuild reads and the reservations of the reads that still
+  complete are kept, and every pushed word leaves at its time.
+* DRAM transactions already sent complete at the manager, so the flush never waits for the
+  DRAM. The data of a cancelled read is dropped by its tag and not counted. No tier-2 read
+  is accepted during the restart hold, which is far longer than ``T2FetchSlots``, so the
+  manager's outstanding counts stay within their bounds.
+* A core reset alone clears the channel's tier-2 state: the issue queue, landing buffer,
+  slot map, pending-write buffer, counters, fill state and holder mask. The controller's
+  port must be reset with it, so no response of an earlier transaction arrives. A response
+  that still does is stray. After the reset the channel fills its region again, rejoins
+  through late join and is a tier-2 holder again only at the end of a tier-2 pass. Its
+  buffered writes are lost with the reset, which its tier-2 pass repairs.
+* No port accepts a transfer while the logic behind it is in reset. Every ``s2_axi`` ready
+  and valid output is low from the first cycle of a core reset, gated by ``rst_ni`` as on
+  ``s_axi``, and every ``m_axi`` valid and ready output is low while ``rst_ni`` is low.
+
+Registers
+~~~~~~~~~
+
+The registers below are planned for tier 2. They are not yet in ``sw/ldr_regs.tsv``, which
+describes the built block, and their offsets do not meet the present map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - register
+     - access
+     - reset
+     - fields
+   * - ``0x05c``
+     - ``T2_SCRUB``
+     - RW
+     - ``0x00000004``
+     - ``2:0`` ``BLOCKS``, tier-2 scrub blocks of 4 slots a frame, 0 to 6 (schedule setting)
+   * - ``0x060``
+     - ``T2_REBUILD_RATE``
+     - RW
+     - ``0x00000003``
+     - ``1:0`` ``RATE``, tier-2 pass at ``2**RATE - 1`` slots a frame (policy setting)
+   * - ``0x064``
+     - ``T2_FILL_WATCHDOG``
+     - RW
+     - ``0x00000040``
+     - ``7:0`` ``FRAMES``, fill watchdog in frames (policy setting)
+   * - ``0x10c``
+     - ``T2_STATUS``
+     - RO
+     - live
+     - ``0`` ``OPEN``; ``7:4`` ``HOLDERS``, agreed holder mask; ``11:8`` ``FILLED``,
+       agreed ``t2_filled`` of channels 0 to 3; ``12`` ``PASS``, a tier-2 pass runs or
+       waits for its fill report
+   * - ``0x140`` to ``0x14c``
+     - ``HEALTH``
+     - RO
+     - ``0x00000000``
+     - gains ``5`` ``T2_FILLED`` and ``6`` ``REBUILD_TIER2``
+   * - ``0x0c0``, ``0x0c4``
+     - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - W1C, RW
+     - ``0x00000000``
+     - gain ``13`` ``T2_OPEN``, set in slot 0 after the opening edge
+   * - ``0x600`` to ``0x6fc``
+     - ``T2_REPORT``
+     - RO
+     - ``0x00000000``
+     - agreed report slice ``16 + k`` of channel ``c`` at index ``16c + k``
+
+The three settings are committed and voted with the other policy settings, and a restart
+returns them to their reset values. ``T2_STATUS`` and ``T2_REPORT`` follow the timing of
+``FAULT_STATUS`` and ``REPORT``.
+
+Units
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - change
+   * - ``ldr_t2`` (new)
+     - manager port, issue queue, landing buffer with deadlines and tags, pending-write
+       buffer with lookup, snoop and fixed leave time, write-back drop check, zero fill,
+       tier-2 counters
+   * - ``ldr_axi`` (a second instance per group)
+     - tier-2 front end: AR gating, 128-beat R buffer and credits, burst and ID order, write
+       merge, RMW table and B order, with the tier-2 latency
+   * - ``ldr_arb``
+     - slot map and tier-2 turn, tier-2 push rotation, hazards on tier-2 words
+   * - ``ldr_xsched``
+     - tier-2 scrub slot kind, tier-2 share in reserved slots, per-tier erasure masks, void
+       flit payload
+   * - ``ldr_link``
+     - void flit sent in a data slot, received as an erasure and counted
+   * - ``ldr_scrub``
+     - tier-2 scrub blocks and epoch, tier-2 rebuild pass, prefetch requests
+   * - ``ldr_fault``
+     - fill report, opening decision, holder mask, late-filler accusation, tier-2 pass
+       decision, tier-2 report slices
+   * - ``ldr_regs``
+     - the registers above
+   * - ``ldr_top``
+     - ``s2_axi_*`` and ``m_axi_*`` ports and the new parameters
+
+The units talk through ``ldr_t2slot_if`` (grants and launches from the slot map),
+``ldr_t2push_if`` (pushes into the pending-write buffer), ``ldr_t2fetch_if`` (scrub and
+rebuild prefetch), ``ldr_t2land_if`` (the landing share into ``ldr_xsched``),
+``ldr_t2stat_if`` (fill and error events into ``ldr_fault``) and ``ldr_t2ctl_if`` (agreed
+tier-2 state and settings).
+
+The landing buffer holds 143 shares (4,576 bits), the pending-write buffer 192 shares
+(6,144 bits) and each tier-2 R buffer 128 beats (8,192 bits), so each is over the size
+that may stay in flops. The slot map (1,040 bits), the tags and the request addresses stay
+in flops.
+
+Decisions from the protocol model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A protocol model of the tier-2 ordering (``dv/model/t2_ordering.m``) has a DRAM that
+serves reads and writes to one word in either order, and each rule below is one of its
+switches. We took these rules from the plan before the model ran:
+
+* Lookup before issue. A read's DRAM request is presented no earlier than its lookup of the
+  pending-write buffer.
+* Snoop until launch. From the lookup to its cut a read takes the newest share pushed to its
+  word and then ignores the DRAM data.
+* Leave after B. A request leaves the buffer at a fixed time by which its B is due, and a B
+  that comes later is only counted.
+* Drop from lookup. A write-back is dropped if a push to its word entered the buffer in its
+  read's lookup slot or later, up to its own push.
+* One write ID. DRAM writes go out in push order on one ID, so they complete in push
+  order.
+* Restart keeps the buffer. A restart keeps the pending-write buffer and its leave times,
+  and the reservations of the reads that still complete.
+* Restart tag. A cancelled read's DRAM data is told apart by its tag and dropped, so it
+  never lands in an entry that has been given to another read.
