@@ -827,7 +827,7 @@ must be reset with the channel's core reset.
      - 32, one share per beat
    * - ``m_axi_wstrb_o``
      - out
-     - 4, always ``4'hF``
+     - 4, ``4'hF``, or ``4'h0`` for a word of a scrub block that is not written back
    * - ``m_axi_bresp_i``, ``m_axi_rresp_i``
      - in
      - 2

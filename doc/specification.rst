@@ -1406,7 +1406,8 @@ every fault-free channel, and it depends on no AXI input and no ``m_axi`` signal
 
 The cross-group hazard rules (section Cross-group hazards) hold for tier-2 words with the
 tier as part of the word address. Tier-2 pushes go to the pending-write buffer through
-their own rotation over groups, one push a slot. A tier-2 RMW is in flight from its grant
+their own rotation over groups, one push a slot, by the rule of the tier-1 push rotation
+(section Write pushes). A tier-2 RMW is in flight from its grant
 until its merged word is pushed or it retires as uncorrectable, so other groups' pushes to
 its word wait for about ``T2FetchSlots + 30`` slots.
 
@@ -1459,7 +1460,9 @@ the previous slot's push of the same source when its word follows that push's wo
 one aligned 16-word block. Otherwise it opens a request. A request closes with its last
 push, which is the one that reaches the end of its block or is followed by a slot without
 a joining push. It is then sent to the manager as one INCR write of its words, in push
-order on ID 0.
+order on ID 0. The write-backs of one tier-2 scrub block always form one request of four
+beats, which closes with the block's last write-back slot, and a word that is not written
+back (dropped or uncorrectable) is sent with its strobes low, so the DRAM keeps it.
 
 * The buffer holds 12 requests. Six of them are kept for write-backs, which at the largest
   settings number at most 3 scrub blocks and 3 rebuild words in any 1,104 slots. Processor
@@ -1597,9 +1600,11 @@ rate 3 at full size, 3 blocks and rate 2 at 512-cycle frames).
 
 After a reintegration the rebuild pass covers tier 1 and then tier 2. At the decision of a
 successful tier-1 pass the target is included, and if tier 2 is open the pass goes on as a
-tier-2 pass of the same target (``rebuild_tier2`` set). Its first word is read in the frame
-after the target's agreed health word first shows ``t2_filled``, so a fill never overwrites
-rebuilt shares. The target becomes a tier-2 holder at the decision of the tier-2 pass, by
+tier-2 pass of the same target (``rebuild_tier2`` set). The tier-2 pass starts at the
+first edge at which the tier-1 pass has been decided a success and the target's agreed
+health word of the frame that ends there shows ``t2_filled``, so a fill never overwrites
+rebuilt shares. Its rebuild slots begin in the second frame after that edge, so that their
+kinds are known ``T2FetchSlots`` ahead, and the frames between carry no rebuild slots. The target becomes a tier-2 holder at the decision of the tier-2 pass, by
 the tier-1 rule, and stays erased on tier-2 beats until then. An executed include command
 with tier 2 open starts a tier-2 pass of the target in the same way. A failed tier-2 pass
 leaves the target included on tier 1 but not a holder, and software repeats it through
@@ -1632,8 +1637,10 @@ The agreed tier-2 state travels in the present record. The health word gains
 ``t2_filled`` (bit 5) and ``rebuild_tier2`` (bit 6), and record bits 159..156 carry the
 holder mask that the channel holds. Tier 2 is open while the holder mask is not empty. A
 channel leaving reset adopts the holder mask with the exclusion mask, from the same two
-channels, and a channel whose holder mask differs from the agreed one is accused like one
-whose exclusion mask differs. Exclusion removes the channel from the
+channels, but with its own bit cleared, because its core reset lost its pending writes and
+restarted its fill. A channel whose holder mask differs from the agreed one is accused like
+one whose exclusion mask differs, so a joiner that was still a holder is excluded and comes
+back through a rebuild of both tiers. Exclusion removes the channel from the
 holder mask at the same edge. The three tier-2 settings take 13 of the spare bits of
 ``settings_t`` (bits 56..44, ``t2_settings_t``) and are voted like the other policy
 settings. The command phase stays at 30 slots.
@@ -1739,39 +1746,55 @@ describes the built block, and their offsets do not meet the present map.
      - ``T2_SCRUB``
      - RW
      - ``0x00000004``
-     - ``2:0`` ``BLOCKS``, tier-2 scrub blocks of 4 slots a frame, 0 to 6 (schedule setting)
+     - Tier-2 scrub, a schedule setting.
+
+       * ``2:0`` ``BLOCKS`` blocks of 4 slots a frame, 0 to 6
    * - ``0x060``
      - ``T2_REBUILD_RATE``
      - RW
      - ``0x00000003``
-     - ``1:0`` ``RATE``, tier-2 pass at ``2**RATE - 1`` slots a frame (policy setting)
+     - Tier-2 rebuild slot rate, a policy setting.
+
+       * ``1:0`` ``RATE`` tier-2 pass at ``2**RATE - 1`` slots a frame
    * - ``0x064``
      - ``T2_FILL_WATCHDOG``
      - RW
      - ``0x00000040``
-     - ``7:0`` ``FRAMES``, fill watchdog in frames (policy setting)
+     - Fill watchdog, a policy setting.
+
+       * ``7:0`` ``FRAMES`` frames after three fill reports
    * - ``0x10c``
      - ``T2_STATUS``
      - RO
      - live
-     - ``0`` ``OPEN``; ``7:4`` ``HOLDERS``, agreed holder mask; ``11:8`` ``FILLED``,
-       agreed ``t2_filled`` of channels 0 to 3; ``12`` ``PASS``, a tier-2 pass runs or
-       waits for its fill report
+     - Agreed tier-2 state.
+
+       * ``0`` ``OPEN`` tier 2 is open
+       * ``7:4`` ``HOLDERS`` agreed holder mask
+       * ``11:8`` ``FILLED`` agreed ``t2_filled`` of channels 0 to 3
+       * ``12`` ``PASS`` a tier-2 pass runs or waits for its fill report
    * - ``0x140`` to ``0x14c``
      - ``HEALTH``
      - RO
      - ``0x00000000``
-     - gains ``5`` ``T2_FILLED`` and ``6`` ``REBUILD_TIER2``
+     - Agreed health word, two more fields.
+
+       * ``5`` ``T2_FILLED`` zero fill done since the core reset
+       * ``6`` ``REBUILD_TIER2`` the running pass is on tier 2
    * - ``0x0c0``, ``0x0c4``
      - ``IRQ_STATUS``, ``IRQ_ENABLE``
      - W1C, RW
      - ``0x00000000``
-     - gain ``13`` ``T2_OPEN``, set in slot 0 after the opening edge
+     - One more event.
+
+       * ``13`` ``T2_OPEN`` set in slot 0 after the opening edge
    * - ``0x600`` to ``0x6fc``
      - ``T2_REPORT``
      - RO
      - ``0x00000000``
-     - agreed report slice ``16 + k`` of channel ``c`` at index ``16c + k``
+     - Agreed tier-2 report slices, slice ``16 + k`` of channel ``c`` at index ``16c + k``.
+
+       * ``31:0`` ``VALUE`` report slice
 
 The three settings are committed and voted with the other policy settings, and a restart
 returns them to their reset values. ``T2_STATUS`` and ``T2_REPORT`` follow the timing of
