@@ -677,9 +677,10 @@ reaches an output in the same cycle. ``make synth`` lists the paths with their d
 Second tier ports and parameters
 --------------------------------
 
-The second tier is specified but its RTL is not yet built, so the ports and parameters
-below are not yet on ``ldr_top``. Its behaviour is given in :doc:`specification`,
-section Second tier. The shared constants are in ``ldr_t2_pkg``.
+The RTL of the second tier is not yet built, and the ports of ``ldr_top`` do not yet
+include it. The ports and parameters below are the planned ones. Their behaviour, with the outcome of every pair of
+requests that meet on one tier-2 word, is given in :doc:`specification`, section Second
+tier. The shared constants are in ``ldr_t2_pkg``.
 
 .. list-table::
    :header-rows: 1

@@ -1400,16 +1400,16 @@ tier-2 beat.
 that the far slot is free as above, that a processor landing entry is free (8 entries,
 shared by the bursts and RMW reads of all groups), and the tier-1 front-end conditions of
 its own target: fewer than 8 bursts outstanding, room for 16 beats in its 128-beat R
-buffer, and no error burst sending beats.
-It is registered in ``A - 1`` from counts, the map and the schedule, which are identical in
-every fault-free channel, and it depends on no AXI input and no ``m_axi`` signal.
+buffer, and no error burst sending beats. It is registered in ``A - 1`` from counts, the
+map and the schedule, which are identical in every fault-free channel, and it depends on
+no AXI input and no ``m_axi`` signal.
 
 The cross-group hazard rules (section Cross-group hazards) hold for tier-2 words with the
 tier as part of the word address. Tier-2 pushes go to the pending-write buffer through
 their own rotation over groups, one push a slot, by the rule of the tier-1 push rotation
-(section Write pushes). A tier-2 RMW is in flight from its grant
-until its merged word is pushed or it retires as uncorrectable, so other groups' pushes to
-its word wait for about ``T2FetchSlots + 30`` slots.
+(section Write pushes). A tier-2 RMW is in flight from its grant until its merged word is
+pushed or it retires as uncorrectable, so other groups' pushes to its word wait for about
+``T2FetchSlots + 30`` slots.
 
 Reads
 ~~~~~
