@@ -1604,11 +1604,12 @@ tier-2 pass of the same target (``rebuild_tier2`` set). The tier-2 pass starts a
 first edge at which the tier-1 pass has been decided a success and the target's agreed
 health word of the frame that ends there shows ``t2_filled``, so a fill never overwrites
 rebuilt shares. Its rebuild slots begin in the second frame after that edge, so that their
-kinds are known ``T2FetchSlots`` ahead, and the frames between carry no rebuild slots. The target becomes a tier-2 holder at the decision of the tier-2 pass, by
-the tier-1 rule, and stays erased on tier-2 beats until then. An executed include command
-with tier 2 open starts a tier-2 pass of the target in the same way. A failed tier-2 pass
-leaves the target included on tier 1 but not a holder, and software repeats it through
-an exclude and a reintegrate command. A channel does not adopt while either pass runs.
+kinds are known ``T2FetchSlots`` ahead, and the frames between carry no rebuild slots. The
+target becomes a tier-2 holder at the decision of the tier-2 pass, by the tier-1 rule, and
+stays erased on tier-2 beats until then. An executed include command with tier 2 open
+starts a tier-2 pass of the target in the same way. A failed tier-2 pass leaves the target
+included on tier 1 but not a holder, and software repeats it through an exclude and a
+reintegrate command. A channel does not adopt while either pass runs.
 
 Start and fault policy
 ~~~~~~~~~~~~~~~~~~~~~~
