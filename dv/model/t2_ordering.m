@@ -4,9 +4,9 @@ const
   NumWords: 2;
   NumWrites: 2;           -- one full and one partial write per group
   LookupAge: 1;           -- acceptance to the pending-write buffer lookup
-  LaunchAge: 2;           -- acceptance to flit launch, T2FetchSlots in the design
-  MergeAge: 3;            -- acceptance to the merged word of an RMW or a write-back
-  LeaveTime: 2;           -- push to leaving the pending-write buffer
+  LaunchAge: 3;           -- acceptance to flit launch, T2FetchSlots in the design
+  MergeAge: 4;            -- acceptance to the merged word of an RMW or a write-back
+  LeaveTime: 3;           -- push to leaving the pending-write buffer
   BufferDepth: 3;         -- one place is kept for the write-back
   StoreDepth: 5;          -- entries whose DRAM write is still open, left ones included
   CrossWords: false;      -- writes to both words, else every write to word 0
@@ -77,6 +77,7 @@ type
     value: WordVal;
     age: 0..LeaveTime;                    -- LeaveTime once the entry has left
     written: boolean;                     -- DRAM write answered
+    flushed: boolean;                     -- dropped from lookups by a restart
   end;
 
   Orphan: record
@@ -158,7 +159,7 @@ begin
   count := 0;
   for i: StoreIndex do
     if i < store_count then
-      if store[i].age < LeaveTime then count := count + 1; end;
+      if store[i].age < LeaveTime & !store[i].flushed then count := count + 1; end;
     end;
   end;
   return count;
@@ -292,6 +293,7 @@ begin
   store[store_count].value := value;
   store[store_count].age := 0;
   store[store_count].written := false;
+  store[store_count].flushed := false;
   store_count := store_count + 1;
 
   for r: Reader do
@@ -428,7 +430,7 @@ begin
     if fetch[r].active & fetch[r].age = LookupAge then
       for j: StoreIndex do
         if j < store_count then
-          if store[j].word = fetch[r].word & store[j].age < LeaveTime then
+          if store[j].word = fetch[r].word & store[j].age < LeaveTime & !store[j].flushed then
             fetch[r].hit := true;
             fetch[r].share := store[j].value;
             undefine fetch[r].dram;
@@ -614,7 +616,7 @@ begin
   end;
   if !KeepBuffer then
     for j: StoreIndex do
-      if j < store_count then store[j].age := LeaveTime; end;
+      if j < store_count then store[j].flushed := true; end;
     end;
   end;
   last_slot_grant := NumGroups - 1;
