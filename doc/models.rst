@@ -4,7 +4,8 @@ Protocol models
 We model-checked two parts of the design with Murphi before their RTL was written: the
 share write path, whose pipeline reads the state of the write queue and writes it later,
 and the membership protocol of exclusion, restart and reintegration. The write path has
-a second model with two processing groups. All are run with rumur by ``make model``,
+a second model with two processing groups, and a third model covers the ordering of the
+second tier in LPDDR5. All are run with rumur by ``make model``,
 which is not part of CI. Each verifier is compiled with ``cc -O2 -mcx16`` and must
 finish within five minutes with no error, no violated invariant, assertion or liveness
 property and no deadlock. Outputs go to ``build/model``.
@@ -99,6 +100,93 @@ finds the case first.
      - write-back would overwrite newer data
      - 4,860
      - 1 s
+
+The tier-2 ordering model was added later. Its passing runs were made with ``make NPROC=2
+model-t2-ordering model-t2-ordering-groups model-t2-ordering-restart``, which took 3
+minutes 11 seconds with every verifier built afresh, under the same kind of load. These
+verifiers run on ``NPROC`` threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - states
+     - rules fired
+     - time
+   * - ``t2_ordering``
+     - no error
+     - 283,544
+     - 6,898,370
+     - 95 s
+   * - ``t2_ordering_groups``
+     - no error
+     - 61,374
+     - 1,842,790
+     - 20 s
+   * - ``t2_ordering_restart``
+     - no error
+     - 134,852
+     - 3,528,287
+     - 41 s
+
+Its failing runs took these figures in one run of ``make NPROC=2 model-rules``. With
+the thirteen failing runs of the other models and these eleven, that target took 12
+minutes 10 seconds, while the two variants described under Tier-2 ordering ran beside
+it. A hang of this model is caught by an assertion, so none of these runs has to explore
+the whole state space.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule set to false
+     - failure
+     - states
+     - time
+   * - ``LookupBeforeIssue``
+     - read share depends on DRAM service order
+     - 22,269
+     - 4 s
+   * - ``SnoopUntilLaunch``
+     - read share depends on DRAM service order
+     - 2,489
+     - 1 s
+   * - ``LeaveAfterB``
+     - read share depends on DRAM service order
+     - 25,439
+     - 4 s
+   * - ``OneWriteId``
+     - writes to one word reach DRAM out of push order
+     - 5,232
+     - 0 s
+   * - ``DropUntilPush``
+     - write-back would overwrite newer data
+     - 7,403
+     - 1 s
+   * - ``PushWaitsForRmw``
+     - merged RMW result lands on a later write
+     - 11,832
+     - 2 s
+   * - ``RmwWaitsForRmw``
+     - writes stop with every request offered (hang)
+     - 44,767
+     - 8 s
+   * - ``RmwWaitsForPush``
+     - writes stop with every request offered (hang), group run
+     - 28,927
+     - 8 s
+   * - ``CheckBeforePort``
+     - writes stop with every request offered (hang), group run
+     - 27,109
+     - 8 s
+   * - ``KeepBuffer``
+     - read share depends on DRAM service order, restart run
+     - 5,540
+     - 1 s
+   * - ``RestartTag``
+     - read share depends on DRAM service order, restart run
+     - 17,581
+     - 5 s
 
 Write path
 ----------
@@ -276,6 +364,220 @@ Left out
 * The write-back in the restart run, and a second restart.
 * A hang is checked as reachability, so a queue that refuses forever, or a rotation
   that starves a group, is not caught.
+
+Tier-2 ordering
+---------------
+
+``dv/model/t2_ordering.m`` checks the ordering of the second tier in LPDDR5 before its
+RTL exists. It follows one channel slot by slot, as the group model does, with the
+pending-write buffer, the tier-2 read path from acceptance to flit launch, the two
+groups' front ends with their cross-group hazards, one scrub or rebuild write-back and a
+DRAM behind the manager port. Every fault-free channel runs the same slots, and only its
+controller's timing differs, so one channel whose DRAM may take every allowed order
+stands for all four.
+
+A tier-2 read (processor, RMW or write-back) is accepted at age 0, looks up the buffer at
+age 1 and is launched at age 3. Its DRAM read is sent after the lookup of age 1. From the
+lookup to the slot before its launch it snoops every push to its word, and at launch it
+takes the newest share that the lookup or the snoop found, else its DRAM data. An RMW's
+merged word is presented at age 4, and a write-back is pushed at age 4. Every push enters
+the buffer, its DRAM write is sent at once, and the entry leaves three slots after the
+push. The buffer takes one processor push and one write-back a slot, and processor
+pushes leave one place for the write-back.
+
+The DRAM acts between slots. In any order it answers a write, which then holds in DRAM,
+or samples the word of a read. Writes are answered in push order. A slot cannot start
+while a read due for launch in it has no data, or while a write whose entry leaves in it
+has no B, so the controller always meets its deadlines.
+
+In every slot the checker chooses freely:
+
+* for each group, whether the data of its next write is there;
+* whether the slot carries an RMW read, a processor read of either word or the read of the
+  write-back of either word;
+* whether the buffer refuses the processor push, which stands for a buffer filled by
+  other words;
+* the DRAM's order between this slot and the next.
+
+The restart run adds one restart at any point. It flushes both front ends, their RMWs and
+the processor read, and it keeps the buffer with its leave times. A DRAM read already sent
+for a flushed read still completes, and its data is dropped. The clusters then issue the
+same writes again.
+
+Sizes:
+
+* two groups and two words, two byte lanes a word;
+* two writes per group, one full and one partial, in either order. In the main and restart
+  runs every write goes to word 0, so 4 start states. The group run writes both words as
+  in the group model, 64 start states, with no reads and no write-back;
+* one processor read per run, and one write-back in the main run;
+* a lookup 1 slot and a launch 3 slots after acceptance (``T2FetchSlots`` in the design),
+  a leave time of 3 slots and a buffer of three entries;
+* at most one restart, in the restart run only.
+
+Every byte holds the number of the write that last wrote it, and the model keeps the value
+each word has after every push, which is what every channel must see. It checks:
+
+* a read takes at launch the value of the newest push to its word before that slot,
+  whatever order the DRAM served it in. This is a function of the pushes alone, which
+  every fault-free channel makes on the same slots;
+* DRAM writes to one word are answered in push order, and a word whose writes are all
+  answered holds the newest push in DRAM;
+* an RMW merge equals its word with the new bytes applied, as it stands when the merge
+  is pushed, and the writes of one group to one word are pushed in AW order;
+* a write-back that is not dropped carries the value the word holds when it is pushed;
+* no hang: a slot in which every group has its data, the slot carries an RMW read and
+  nothing is refused must move a write, an RMW or the buffer on, unless every write is
+  done. Nothing else that slot could find changes the front ends, so the same slot
+  would find the same state again;
+* no deadlock, which would be a state with no rule enabled.
+
+The eleven rules under test are listed below. Each is named by its constant, and each,
+set to false, fails with the case given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - meaning
+     - failing case without it
+   * - ``LookupBeforeIssue``
+     - a DRAM read is sent no earlier than its lookup
+     - the case of the design review's first tier-2 finding: group 0's full write to word
+       0 is pushed in slot 0 and leaves in slot 3. A read of word 0 is accepted in slot 2
+       and its DRAM read is served at once, before the write. Its lookup in slot 3 misses
+       the entry, and it launches the old word.
+   * - ``SnoopUntilLaunch``
+     - a read takes every push to its word from its lookup to its launch
+     - a read of word 0 looks up the buffer in slot 1 and misses. Group 0's full write to
+       word 0 is pushed in slot 2. The DRAM serves the read before the write, and the read
+       launches the old word in slot 3.
+   * - ``LeaveAfterB``
+     - the leave time covers the controller's worst-case write service
+     - with the B allowed one slot after the leave, group 0's full write pushed in slot 0
+       leaves in slot 3 unanswered. A read accepted in slot 2 looks up in slot 3, misses
+       it, and the DRAM serves the read before the write.
+   * - ``OneWriteId``
+     - DRAM writes go out on one ID, so the controller answers them in push order
+     - both groups write word 0 in full in slots 0 and 1, and the DRAM answers the second
+       write first.
+   * - ``DropUntilPush``
+     - the write-back drop window runs from the lookup to the write-back's own push
+     - with the window closed at launch, a write-back of word 0 launches in slot 3, and
+       group 0's full write to word 0 is pushed in slot 4, the write-back's push slot. The
+       write-back is not dropped and restores the old word.
+   * - ``PushWaitsForRmw``
+     - a push waits for another group's RMW in flight on its word
+     - group 1's RMW on word 0 is granted in slot 0 and launched in slot 3. Group 0's full
+       write to word 0 is pushed in slot 3, after the launch, and the merge lands on it in
+       slot 4.
+   * - ``RmwWaitsForRmw``
+     - an RMW read start waits for another group's RMW in flight on its word
+     - both groups write word 0 in part, and their RMW reads start in slots 0 and 1. Each
+       merge waits for the other group's RMW, and nothing moves again.
+   * - ``RmwWaitsForPush``
+     - an RMW read start waits for another group's ready push to its word (group run)
+     - group 0 writes word 0 in full, then word 1 in part. Group 1 writes word 0 in part,
+       then word 1 in full. With both pushes refused, group 1's RMW read on word 0 starts
+       while group 0's full write is presented, and in the next slot group 0's RMW read on
+       word 1 starts in the slot in which group 1's full write takes its port. Each full
+       write waits for the other group's RMW, whose merge waits behind it.
+   * - ``CheckBeforePort``
+     - a full word that waits for an RMW waits before its group's port (group run)
+     - group 0 writes word 0 in part, then word 1 in full. Group 1 writes word 1 in part,
+       then word 0 in full. Both RMW reads start, then each full write takes its port and
+       waits for the other group's RMW, with no refusal.
+   * - ``KeepBuffer``
+     - a restart keeps the buffer and its leave times (restart run)
+     - group 0's full write to word 0 is pushed in slot 0, and a restart drops the entry
+       from lookups. Group 1's RMW on word 0 starts in slot 1, misses the entry at its
+       lookup, and the DRAM serves its read before the write, which was already sent.
+   * - ``RestartTag``
+     - the tag of a DRAM read tells a flushed read from the next owner of its landing
+       entry (restart run)
+     - group 1's RMW on word 0 sends its DRAM read, and a restart flushes it before the
+       data arrives. Group 0's full write to word 0 is pushed, and group 1's RMW starts
+       again in the same landing entry. The old DRAM data, read before the write, lands
+       in the new entry and the RMW launches the old word.
+
+We also ran two variants by hand, each a copy of the model with one line changed:
+
+* With the write-back drop window starting at the launch instead of the lookup, the main
+  run passed (289,560 states). A push between the lookup and the launch is snooped, so
+  the write-back carries it. We keep the lookup, which only drops more write-backs.
+* With an RMW counted as in flight only from its launch instead of its grant, both the
+  main and the group run stopped on a hang. Both groups write word 0 in part. Group 1's
+  RMW read starts in slot 1, because group 0's, granted in slot 0, is not yet in flight,
+  and each merge then waits for the other. The snoop alone would keep the data right, but
+  the start rule needs the RMW in the table from its grant.
+
+Decisions
+~~~~~~~~~
+
+* A tier-2 read looks up the buffer as it stands after every push of an earlier slot, and
+  it snoops the pushes of its lookup slot and of every later slot before its launch. It
+  launches the newest share found, so it returns the word as the pushes before its launch
+  slot left it.
+* A read's DRAM read is sent no earlier than its lookup, and the DRAM data is ignored
+  whenever the lookup or the snoop found a share.
+* An entry leaves a fixed time after its push, and that time must cover the controller's
+  stated worst-case write service. A B after the leave time is a fault of the channel.
+* Every DRAM write goes out in push order on one write ID, so the controller completes the
+  writes of one word in order.
+* A write-back is dropped if a push to its word enters the buffer in any slot from its
+  lookup to its own push slot, both included. A processor push and a write-back in one
+  slot go in that order.
+* The tier-1 hazard rules hold on tier-2 words: an RMW is in flight from its grant until
+  its merged word is pushed, a push waits for another group's RMW in flight on its word, an
+  RMW read start waits for another group's ready push and for any RMW in flight on its
+  word, and a full word that waits for an RMW waits before its group's port.
+* A restart keeps the buffer's entries in lookups and snoops until their leave times,
+  because their DRAM writes are already out.
+* A DRAM read of a flushed reader must never be taken by the reader that gets its landing
+  entry next. Either its tag carries the restart, or the entry is not given out again
+  until the old data has come back.
+
+Counterexamples that become top-level tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each failing case above is a top-level test, run with every channel's controller model
+serving the word in a different order:
+
+* t2_read_around_leave: a full write to a word, then a read of it accepted in every slot
+  from before the write's leave time to after it (``LookupBeforeIssue``, ``LeaveAfterB``).
+* t2_push_between_lookup_and_launch: a read, and another group's full write to its word
+  pushed in every slot from before the read's lookup to after its launch
+  (``SnoopUntilLaunch``).
+* t2_same_word_writes_order: full writes of both groups to one word in consecutive slots,
+  then reads of it (``OneWriteId``).
+* t2_writeback_push_window: a tier-2 scrub of a word and a full write to it pushed in every
+  slot from before the scrub's lookup to after its write-back push (``DropUntilPush``).
+* t2_groups_full_write_around_rmw: group 1 stores one byte, group 0 stores the whole word
+  with its W beat moved a slot a run across the whole RMW (``PushWaitsForRmw``).
+* t2_groups_two_rmw_one_word, t2_groups_crossed_writes_in_storm and
+  t2_groups_crossed_writes: the tier-1 group tests on tier-2 words (``RmwWaitsForRmw``,
+  ``RmwWaitsForPush``, ``CheckBeforePort``).
+* t2_restart_after_push: a full write, a restart in the next slot, then an RMW and a read of
+  the word (``KeepBuffer``).
+* t2_restart_with_dram_read_out: a restart while an RMW's or a read's DRAM read is out, the
+  controller holding its data to just inside the deadline, then a write to that word and a
+  new request in the same landing entry (``RestartTag``).
+
+Left out
+~~~~~~~~
+
+* The timing is cut down to a lookup 1 slot and a launch 3 slots after acceptance and a
+  leave time of 3 slots, where the design has hundreds of slots. The order of events
+  around each deadline is the same.
+* Bursts, landing entries other than one per reader, the issue queue, the slot map,
+  request merging in the buffer and B responses. Every request is one word.
+* Uncorrectable reads, void flits, late or failed responses and other controller faults.
+  The controller of the model always meets its deadlines.
+* The processor read and the write-back in the group run, cross-word scripts in the main
+  and restart runs, and the write-back in the restart run.
+* One processor read per run. Its slot is free, so it covers every offset from a push.
+* The zero fill, the opening of tier 2 and the tier-2 rebuild pass.
+* A queue that refuses forever is not a hang here, as in the group model.
 
 Membership
 ----------
