@@ -577,6 +577,10 @@ Left out
   and restart runs, and the write-back in the restart run.
 * One processor read per run. Its slot is free, so it covers every offset from a push.
 * The zero fill, the opening of tier 2 and the tier-2 rebuild pass.
+* The restart hold. The model takes new requests in the slot after the restart. In the
+  design the clusters stay in reset for longer than the leave time and ``T2FetchSlots``,
+  so the ``KeepBuffer`` case applies to the scrub and rebuild reads that run through the
+  hold, and the ``RestartTag`` case to a DRAM read answered past its deadline.
 * A queue that refuses forever is not a hang here, as in the group model.
 
 Membership
