@@ -557,11 +557,13 @@ serving the word in a different order:
 * t2_groups_two_rmw_one_word, t2_groups_crossed_writes_in_storm and
   t2_groups_crossed_writes: the tier-1 group tests on tier-2 words (``RmwWaitsForRmw``,
   ``RmwWaitsForPush``, ``CheckBeforePort``).
-* t2_restart_after_push: a full write, a restart in the next slot, then an RMW and a read of
-  the word (``KeepBuffer``).
-* t2_restart_with_dram_read_out: a restart while an RMW's or a read's DRAM read is out, the
-  controller holding its data to just inside the deadline, then a write to that word and a
-  new request in the same landing entry (``RestartTag``).
+* t2_restart_after_push: a full write, a restart in the next slot, and a tier-2 scrub of
+  the word whose lookup falls in the hold before the write's leave time, with one
+  channel's controller serving the scrub read first (``KeepBuffer``).
+* t2_restart_with_dram_read_out: a restart while an RMW's or a read's DRAM read is out, one
+  channel's controller answering it past its deadline, after a new read has taken the
+  same landing entry. The late data is dropped and counted, and every channel returns the
+  same value (``RestartTag``).
 
 Left out
 ~~~~~~~~
