@@ -562,7 +562,7 @@ serving the word in a different order:
   channel's controller serving the scrub read first (``KeepBuffer``).
 * t2_restart_with_dram_read_out: a restart while an RMW's or a read's DRAM read is out, one
   channel's controller answering it past its deadline, after a new read has taken the
-  same landing entry. The late data is dropped and counted, and every channel returns the
+  same landing entry. The late data is dropped, and every channel returns the
   same value (``RestartTag``).
 
 Left out
