@@ -1847,21 +1847,43 @@ in flops.
 Decisions from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A protocol model of the tier-2 ordering (``dv/model/t2_ordering.m``) has a DRAM that
-serves reads and writes to one word in either order, and each rule below is one of its
-switches. We took these rules from the plan before the model ran:
+The protocol model of the tier-2 ordering (``dv/model/t2_ordering.m``, run by ``make
+model``) has a DRAM that serves reads and writes to one word in either order, two groups
+with a full and a partial write each, a write-back and a restart. Each rule below is one of
+its switches, and with the switch off the model fails (:doc:`models`). The rules were
+taken from the plan before the model ran, and the model changed only the drop rule's name
+and its window.
 
-* Lookup before issue. A read's DRAM request is presented no earlier than its lookup of the
-  pending-write buffer.
-* Snoop until launch. From the lookup to its cut a read takes the newest share pushed to its
-  word and then ignores the DRAM data.
-* Leave after B. A request leaves the buffer at a fixed time by which its B is due, and a B
-  that comes later is only counted.
-* Drop from lookup. A write-back is dropped if a push to its word entered the buffer in its
-  read's lookup slot or later, up to its own push.
-* One write ID. DRAM writes go out in push order on one ID, so they complete in push
-  order.
-* Restart keeps the buffer. A restart keeps the pending-write buffer and its leave times,
-  and the reservations of the reads that still complete.
-* Restart tag. A cancelled read's DRAM data is told apart by its tag and dropped, so it
-  never lands in an entry that has been given to another read.
+* Lookup before issue (``LookupBeforeIssue``). A read's DRAM request is presented no
+  earlier than its lookup of the pending-write buffer, and its DRAM data is ignored
+  whenever the lookup or the snoop found a share.
+* Snoop until launch (``SnoopUntilLaunch``). From the lookup to its cut a read takes the
+  newest share pushed to its word, so a beat returns the word as the pushes before its cut
+  left it.
+* Leave after B (``LeaveAfterB``). A request leaves the buffer at a fixed time by which its
+  B is due. A B that comes later is a fault of its channel and is only counted.
+* One write ID (``OneWriteId``). DRAM writes go out in push order on one ID, so they
+  complete in push order.
+* Drop until push (``DropUntilPush``). A write-back is dropped for any push to its word
+  from its read's lookup slot up to and including its own push slot, and in a shared slot
+  the processor push counts as first. The model also passes with the window opening at the
+  launch instead of the lookup, because the snoop covers the pushes in between, so only
+  the end of the window is essential. We keep the lookup as the start, as on tier 1.
+* Hazards of two groups (``PushWaitsForRmw``, ``RmwWaitsForPush``, ``RmwWaitsForRmw``,
+  ``CheckBeforePort``). The tier-1 rules hold for tier-2 words, and a tier-2 RMW is in
+  flight from its grant. With the RMW in flight only from its launch the data stays right
+  but the model hangs.
+* Restart keeps the buffer (``KeepBuffer``). A restart keeps the pending-write buffer and
+  its leave times, so a read or write-back after the restart still sees a pushed word until
+  it leaves.
+* Restart tag (``RestartTag``). A cancelled read's DRAM data must never land in the next
+  owner of its landing entry. The manager read ID therefore carries the entry and a
+  generation count that advances at every allocation of the entry (``t2_tag_t``), and the
+  data of an older generation is dropped.
+
+Each failing case of the model is a top-level test of the test plan: a read in every slot
+around its write's leave time, a push in every slot between a read's lookup and its launch,
+writes to one word in DRAM order, a push in a write-back's own push slot, another group's
+full write after an RMW's launch, the three crossed-write hangs of two groups, a restart
+after a push, and a restart with a DRAM read outstanding whose data returns after its entry
+is given to a new read.
