@@ -1881,7 +1881,7 @@ and its window.
   generation count that advances at every allocation of the entry (``t2_tag_t``), and the
   data of an older generation is dropped.
 
-Each failing case of the model is a top-level test of the test plan: a read in every slot
+Each failing case of the model becomes a top-level test once tier 2 is in ``ldr_top``: a read in every slot
 around its write's leave time, a push in every slot between a read's lookup and its launch,
 writes to one word in DRAM order, a push in a write-back's own push slot, another group's
 full write after an RMW's launch, the three crossed-write hangs of two groups, a restart
