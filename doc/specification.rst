@@ -1287,6 +1287,11 @@ each of at most 16 beats), the controller returns the last R beat of a read, or 
 write, within ``T2ServiceCycles`` = 1,024 core cycles (2.13 µs at 480 MHz) of the cycle
 in which its AR or AW is first presented. The block never has more requests outstanding
 than that, and the testbench's controller models draw their latency up to this bound.
+The controller also accepts a presented AR or AW in the cycle it is presented while fewer
+than 26 requests are outstanding, so ``ARREADY`` and ``AWREADY`` may be low only at that
+count, which the block never reaches. Without this a slow handshake would delay every read
+queued behind it, and no bound from issue-queue entry would hold. ``WREADY`` may be low at
+any time, because the write's whole service counts towards its B.
 
 .. list-table::
    :header-rows: 1
