@@ -31,10 +31,10 @@ module ldr_scrub
 
   typedef logic [WordsLog2-1:0] word_t;
 
-  // The frame number is read in the request slot, which must lie in the frame of its
-  // transmit slot.
+  // The frame number is read one slot before the request slot, which must still lie in
+  // the frame of the transmit slot.
   if (BlockPeriod != 2 ** BlockPeriodLog2 || BlockPeriod < 2 * BlockLead ||
-      BlockLead <= ReqToTx || WordsLog2 > WordAddrW) begin : g_bad_size
+      BlockLead <= ReqToTx + 1 || WordsLog2 > WordAddrW) begin : g_bad_size
     $error("ldr_scrub: unsupported FrameCycles or WordsLog2");
   end
 
@@ -51,16 +51,27 @@ module ldr_scrub
   end
 
   // SCRUB ADDRESS
+  // Both read requests are formed one active cycle ahead and leave from flops, so no path
+  // runs from the schedule or the time base to the share array through this unit.
+  // sched.ar_kind is the kind of the next request slot. Scrub slots never border a frame
+  // edge, so the frame number and the settings of this cycle hold for the next one.
+  localparam int unsigned FrameLog2 = $clog2(FrameCycles);
+
+  logic  [     SlotW-1:0] next_slot;
   logic  [    BlockW-1:0] block;
   logic  [    IndexW-1:0] index;
   logic  [ FrameNumW-1:0] frame_pass;
   logic  [ScrubAddrW-1:0] scrub_wide;
   logic                   scrub_frame;
+  logic                   scrub_next;
+  logic                   scrub_valid_q;
   logic                   scrub_fire;
   word_t                  scrub_addr;
+  word_t                  scrub_addr_q;
 
-  assign block = BlockW'((sched.req_slot + SlotW'(BlockLead)) >> BlockPeriodLog2) - 1'b1;
-  assign index = sched.req_slot[IndexW-1:0];
+  assign next_slot = SlotW'(FrameLog2'(sched.req_slot + 1'b1));
+  assign block = BlockW'((next_slot + SlotW'(BlockLead)) >> BlockPeriodLog2) - 1'b1;
+  assign index = next_slot[IndexW-1:0];
   assign frame_pass = tbase.frame >> regcfg.scrub_period;
   assign scrub_wide = {frame_pass, block, index};
   assign scrub_addr = scrub_wide[WordsLog2-1:0];
@@ -76,19 +87,35 @@ module ldr_scrub
 
   // The scrub waits for the cluster start, because the share array takes no reads while it
   // is zeroed after a core reset.
-  assign scrub_fire = tbase.active && tbase.started && (sched.req_kind == SlotScrub) &&
-      regcfg.scrub_en && scrub_frame;
+  assign scrub_next = tbase.started && (sched.ar_kind == SlotScrub) && regcfg.scrub_en &&
+      scrub_frame;
 
-  assign scrub.rd_valid = rst_ni && scrub_fire;
-  assign scrub.rd_addr = WordAddrW'(scrub_addr);
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      scrub_valid_q <= 1'b0;
+      scrub_addr_q  <= '0;
+    end else if (tbase.active) begin
+      scrub_valid_q <= scrub_next;
+      scrub_addr_q  <= scrub_addr;
+    end
+  end
+
+  assign scrub_fire = tbase.active && scrub_valid_q;
+
+  assign scrub.rd_valid = rst_ni && scrub_valid_q;
+  assign scrub.rd_addr = WordAddrW'(scrub_addr_q);
   assign scrub.rd_group = '0;
 
   // REBUILD POINTER
+  // A start comes only in slot 0, whose request slot is never a rebuild slot.
   logic  busy_q;
   logic  issue_q;  // words left to request
+  logic  issue_d;
   word_t pointer_q;
+  word_t pointer_d;
   logic  pointer_last;
   logic  start;
+  logic  rebuild_valid_q;
   logic  rebuild_fire;
   logic  error_q;
   logic  lost_q;
@@ -96,29 +123,38 @@ module ldr_scrub
 
   assign start = tbase.active && ctl.start;
   assign pointer_last = (pointer_q == '1);
-  assign rebuild_fire = tbase.active && issue_q && !ctl.start && (sched.req_kind == SlotRebuild);
+  assign rebuild_fire = tbase.active && rebuild_valid_q;
 
-  assign rebuild.rd_valid = rst_ni && rebuild_fire;
-  assign rebuild.rd_addr = WordAddrW'(pointer_q);
-  assign rebuild.rd_group = '0;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      issue_q   <= 1'b0;
-      pointer_q <= '0;
-    end else if (tbase.active) begin
-      if (start) begin
-        issue_q   <= 1'b1;
-        pointer_q <= '0;
-      end else if (rebuild_fire) begin
-        if (pointer_last) begin
-          issue_q <= 1'b0;
-        end else begin
-          pointer_q <= pointer_q + 1'b1;
-        end
+  always_comb begin
+    issue_d   = issue_q;
+    pointer_d = pointer_q;
+    if (start) begin
+      issue_d   = 1'b1;
+      pointer_d = '0;
+    end else if (rebuild_fire) begin
+      if (pointer_last) begin
+        issue_d = 1'b0;
+      end else begin
+        pointer_d = pointer_q + 1'b1;
       end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      issue_q         <= 1'b0;
+      pointer_q       <= '0;
+      rebuild_valid_q <= 1'b0;
+    end else if (tbase.active) begin
+      issue_q         <= issue_d;
+      pointer_q       <= pointer_d;
+      rebuild_valid_q <= issue_d && (sched.ar_kind == SlotRebuild);
+    end
+  end
+
+  assign rebuild.rd_valid = rst_ni && rebuild_valid_q;
+  assign rebuild.rd_addr  = WordAddrW'(pointer_q);
+  assign rebuild.rd_group = '0;
 
   // RESULTS AND WRITE-BACKS
   logic scrub_match;
@@ -146,7 +182,7 @@ module ldr_scrub
       .active_i      (tbase.active),
       .channel_id_i  (channel_id_i),
       .rd_fire_i     (scrub_fire),
-      .rd_addr_i     (scrub_addr),
+      .rd_addr_i     (scrub_addr_q),
       .rd_stamp_i    (scrub.rd_stamp),
       .rd_slot_i     (sched.req_slot),
       .rd_last_i     (1'b0),
@@ -238,11 +274,27 @@ module ldr_scrub
     end
   end
 
+  // LOSS COUNT
+  // The count is registered to keep the result compare off the fault policy's counter, so
+  // it shows the losses of the cycle before. It is a pulse and does not wait for an
+  // active cycle, because the fault policy adds it in every cycle.
+  logic [2:0] wb_lost_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wb_lost_q <= '0;
+    end else begin
+      wb_lost_q <= 3'(scrub_lost) + 3'(rebuild_lost);
+    end
+  end
+
+  // PASS OUTPUTS
+  // done_q holds through slack cycles, and is taken only in an active cycle.
   assign ctl.busy = busy_q;
-  assign ctl.done = done_q && tbase.active;
+  assign ctl.done = done_q;
   assign ctl.error = error_q;
   assign ctl.lost = lost_q;
-  assign ctl.wb_lost = 3'(scrub_lost) + 3'(rebuild_lost);
+  assign ctl.wb_lost = wb_lost_q;
   assign ctl.progress = ProgressW'({pointer_q, ProgressW'(0)} >> WordsLog2);
 
   // UNUSED INPUTS
@@ -254,8 +306,8 @@ module ldr_scrub
           scrub_match_uncorr,
           scrub_match_last,
           scrub_match_pass,
-          sched.ar_kind,
           tbase.slot,
+          sched.req_kind,
           tbase.frame_edge,
           tbase.running,
           tbase.tx_ctrl,

@@ -12,6 +12,7 @@ module ldr_scrub_fv
     input logic                          active_i,
     input logic       [   FrameNumW-1:0] frame_i,
     input slot_kind_e                    req_kind_i,
+    input slot_kind_e                    ar_kind_i,
     input logic                          scrub_en_i,
     input logic       [             1:0] scrub_period_i,
     input logic       [       DataW-1:0] res_data_i,
@@ -83,6 +84,7 @@ module ldr_scrub_fv
       .active_i      (active_i),
       .frame_i       (frame_i),
       .req_kind_i    (req_kind_i),
+      .ar_kind_i     (ar_kind_i),
       .req_slot_i    (slot_q),
       .scrub_en_i    (scrub_en_i),
       .scrub_period_i(scrub_period_i),
@@ -94,6 +96,7 @@ module ldr_scrub_fv
       .rd_stamp_i    (stamp_q),
       .wr_ready_i    (wr_ready_i),
       .rd_valid_o    (rd_valid),
+      .rd_addr_o     (),
       .wr_valid_o    (wr_valid),
       .start_i       (start_i),
       .busy_o        (busy),
@@ -104,11 +107,35 @@ module ldr_scrub_fv
       .wb_lost_o     ()
   );
 
+  // SCHEDULE LOOKAHEAD
+  // ar_kind is the kind of the next request slot, and the frame number and the scrub
+  // settings change only at a frame edge, which no scrub slot borders.
+  slot_kind_e                 ar_kind_q;
+  logic       [FrameNumW-1:0] frame_q;
+  logic                       scrub_en_q;
+  logic       [          1:0] scrub_period_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ar_kind_q <= SlotMarker;
+    end else if (active_i) begin
+      ar_kind_q      <= ar_kind_i;
+      frame_q        <= frame_i;
+      scrub_en_q     <= scrub_en_i;
+      scrub_period_q <= scrub_period_i;
+    end
+  end
+
   // ASSUMPTIONS
-  // Scrub kinds fall only on block positions, as in the schedule.
+  // Scrub kinds fall only on block positions, as in the schedule, and a start only in a slot
+  // whose request slot is no rebuild slot.
   always @(posedge clk_i) begin
     assume (rst_ni == !first_q);
     assume (req_kind_i != SlotScrub || ((slot_q + SlotW'(8)) % SlotW'(BlockPeriod)) < SlotW'(4));
+    assume (!rst_ni || req_kind_i == ar_kind_q);
+    assume (!start_i || req_kind_i != SlotRebuild);
+    assume (!rst_ni || ar_kind_q != SlotScrub ||
+        (frame_i == frame_q && scrub_en_i == scrub_en_q && scrub_period_i == scrub_period_q));
   end
 
   logic unused_outputs;

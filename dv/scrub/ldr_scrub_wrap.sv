@@ -12,6 +12,7 @@ module ldr_scrub_wrap
     input logic                       active_i,
     input logic       [FrameNumW-1:0] frame_i,
     input slot_kind_e                 req_kind_i,
+    input slot_kind_e                 ar_kind_i,
     input logic       [    SlotW-1:0] req_slot_i,
     input logic                       scrub_en_i,
     input logic       [          1:0] scrub_period_i,
@@ -22,10 +23,11 @@ module ldr_scrub_wrap
     input logic       [       DataW-1:0] res_data_i,
     input cw_status_e [NumCodewords-1:0] res_status_i,
 
-    input  logic [StampW-1:0] rd_stamp_i,
-    input  logic [       1:0] wr_ready_i,
-    output logic [       1:0] rd_valid_o,
-    output logic [       1:0] wr_valid_o,
+    input  logic [StampW-1:0]                rd_stamp_i,
+    input  logic [       1:0]                wr_ready_i,
+    output logic [       1:0]                rd_valid_o,
+    output logic [       1:0][WordAddrW-1:0] rd_addr_o,
+    output logic [       1:0]                wr_valid_o,
 
     input  logic       start_i,
     output logic       busy_o,
@@ -56,7 +58,7 @@ module ldr_scrub_wrap
   assign tbase.tx_subframe = '0;
   assign sched.req_kind = req_kind_i;
   assign sched.req_slot = req_slot_i;
-  assign sched.ar_kind = SlotProc;
+  assign sched.ar_kind = ar_kind_i;
 
   // CONFIGURATION
   assign regcfg.link_comp = '0;
@@ -90,6 +92,7 @@ module ldr_scrub_wrap
   assign scrub.wr_ready = wr_ready_i[0];
   assign rebuild.wr_ready = wr_ready_i[1];
   assign rd_valid_o = {rebuild.rd_valid, scrub.rd_valid};
+  assign rd_addr_o = {rebuild.rd_addr, scrub.rd_addr};
   assign wr_valid_o = {rebuild.wr_valid, scrub.wr_valid};
 
   // PASS CONTROL

@@ -115,7 +115,9 @@ module tb_scrub;
   assign req_tx = (slot_q + ReqToTx) % NumSlots;
   assign sched.req_kind = slot_kind(req_tx, (req_tx < slot_q) ? rate_next : rate_cur);
   assign sched.req_slot = SlotW'(req_tx);
-  assign sched.ar_kind = SlotProc;
+  int ar_tx;
+  assign ar_tx = (slot_q + ArToTx) % NumSlots;
+  assign sched.ar_kind = slot_kind(ar_tx, (ar_tx < slot_q) ? rate_next : rate_cur);
 
   int frame_start;
   always @(posedge clk) begin
@@ -382,6 +384,9 @@ module tb_scrub;
 
   // MODEL AND CHECKS, ONE SLOT AT A TIME
   always @(posedge clk) begin
+    // The loss count is a pulse of one cycle, which may fall in a slack cycle.
+    if (rst_n) lost_dut += int'(ctl.wb_lost);
+
     if (rst_n && tbase.active) begin
       flight_t f;
       int ls;
@@ -448,7 +453,6 @@ module tb_scrub;
       end
 
       // write-backs
-      lost_dut += int'(ctl.wb_lost);
       if (scrub.wr_valid && scrub.wr_ready) begin
         check_push(0, scrub.wr_addr, scrub.wr_share, scrub.wr_stamp, scrub.wr_writeback);
       end

@@ -223,11 +223,11 @@ module ldr_scrub_chk
   logic rebuild_ok;
   logic status_ok;
 
-  assign scrub_ok = !rd_valid[PortScrub] || (active && (req_kind == SlotScrub) && scrub_en &&
+  assign scrub_ok = !(active && rd_valid[PortScrub]) || ((req_kind == SlotScrub) && scrub_en &&
       scrub_frame && (32'(rd_addr[PortScrub]) == scrub_expect));
-  assign rebuild_ok = !rd_valid[PortRebuild] || (active && (req_kind == SlotRebuild) &&
+  assign rebuild_ok = !(active && rd_valid[PortRebuild]) || ((req_kind == SlotRebuild) &&
       pass_issue_q && busy && !start && (rd_addr[PortRebuild] == WordAddrW'(pass_pointer_q)));
-  assign status_ok = (done == (active && done_expect_q)) && (error == error_expect_q) &&
+  assign status_ok = (done == done_expect_q) && (error == error_expect_q) &&
       (!done || busy) && (progress == 8'({pass_pointer_q, 8'd0} >> WordsLog2));
 
   // PROOF PROPERTIES
