@@ -1,4 +1,4 @@
-# Scrub and rebuild: unit testbench with the real share array, standalone lint and proofs.
+# Scrub and rebuild: unit testbench with the real share array, standalone lint, the port path check and proofs.
 SCRUB_BUILD := $(BUILD)/scrub
 SCRUB_IFS := $(filter-out -f rtl/ldr_units.f rtl/ldr_top.sv,$(shell cat rtl/ldr.f))
 SCRUB_RTL := $(SCRUB_IFS) -f rtl/ldr_codec.f -f rtl/ldr_scrub.f
@@ -49,6 +49,8 @@ lint-scrub:
 	  dv/scrub/ldr_scrub_wrap.sv
 	$(SLANG) -q --top ldr_scrub_wrap -G FrameCycles=512 -G WordsLog2=10 $(SCRUB_RTL) \
 	  rtl/chk/ldr_scrub_chk.sv dv/scrub/ldr_scrub_wrap.sv
+	@mkdir -p $(SCRUB_BUILD)
+	$(YOSYS) -q -l $(SCRUB_BUILD)/paths.log -p 'read_slang --top ldr_scrub_wrap $(SCRUB_RTL) dv/scrub/ldr_scrub_wrap.sv; script dv/scrub/ldr_scrub_paths.ys'
 
 formal-scrub:
 	@mkdir -p $(SCRUB_BUILD)
