@@ -330,9 +330,11 @@ read with the same timing as any other register.
 as four nibbles, low nibble first, in bits 31..28 of its health words of frames ``n`` to
 ``n + 3``. ``WB_LOST[c]`` is loaded with the assembled count at the delivery slot of
 frame ``n + 3``, and only when all four nibbles were delivered since the last core reset
-or restart. A write-back lost in frame ``m`` is therefore shown from the delivery slot of
-frame ``4 * floor(m / 4) + 7`` on, at most 7 frames later. Every fault-free channel
-shows the same four values on the same cluster cycle.
+or restart. The scrubber passes a loss on in the cycle after it, so a loss in the last
+slot of a frame counts for the next frame. A write-back counted in frame ``m`` is
+therefore shown from the delivery slot of frame ``4 * floor(m / 4) + 7`` on, at most 7
+frames later. Every fault-free channel shows the same four values on the same cluster
+cycle.
 
 A restart clears, in its slot-0 cycle, ``IRQ_STATUS``, ``IRQ_ENABLE``, ``CMD``, the
 ``HEALTH``, ``WB_LOST`` and ``REPORT`` copies and the nibbles gathered for ``WB_LOST``,

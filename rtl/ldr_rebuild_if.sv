@@ -5,11 +5,11 @@ interface ldr_rebuild_if;
   logic             start;  // active cycle of slot 0, the pass starts in this frame
   logic [ChanW-1:0] target;  // valid with start
   logic             busy;  // from start until done
-  logic             done;  // one active cycle, every result of the pass is in
+  logic             done;  // taken in one active cycle, every result of the pass is in
   logic             error;  // an uncorrectable word in the pass, cleared by start
   logic [      7:0] progress;  // pass pointer, top 8 bits
   logic             lost;  // a rebuild write-back of the pass was lost, cleared by start
-  logic [      2:0] wb_lost;  // scrub and rebuild write-backs lost in this cycle
+  logic [      2:0] wb_lost;  // scrub and rebuild write-backs lost in the cycle before
 
   modport fault(
       output start,

@@ -9,7 +9,7 @@ exchange like a processor read, so a word whose local share is bad is rewritten 
 other three channels.
 
 Every register of the unit advances only in active cycles (``tbase.active``) and holds
-through slack cycles.
+through slack cycles. The one exception is the loss count on ``ctl.wb_lost`` (see below).
 
 .. list-table:: Module files
    :header-rows: 1
@@ -37,10 +37,10 @@ Ports
      - core clock, synchronous reset, channel strap for the encoder
    * - ``tbase``
      - ``ldr_time_if.dst``
-     - ``active`` and ``frame``
+     - ``active``, ``started`` and ``frame``
    * - ``sched``
      - ``ldr_sched_if.dst``
-     - ``req_kind`` and ``req_slot``
+     - ``ar_kind`` and ``req_slot``
    * - ``regcfg``
      - ``ldr_regcfg_if.dst``
      - ``scrub_en`` and ``scrub_period``
@@ -57,6 +57,39 @@ Ports
 Parameters are ``FrameCycles`` (a power of two, at least 256) and ``WordsLog2`` (at most
 ``WordAddrW``).
 
+Registered outputs
+------------------
+
+Every output of the unit is driven from a flop, so no path runs from another unit
+through the scrubber to a third one. ``make lint-scrub`` checks this on
+``dv/scrub/ldr_scrub_wrap.sv`` with ``dv/scrub/ldr_scrub_paths.ys`` and fails if any
+input other than ``rst_ni`` reaches an output without passing a flop. ``rst_ni`` holds
+``rd_valid`` and ``wr_valid`` low in reset, which ``a_reset_quiet`` needs from the first
+reset cycle on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - driven by
+   * - ``scrub.rd_valid``, ``scrub.rd_addr``
+     - request flops loaded one active cycle ahead, ``rd_valid`` gated by ``rst_ni``
+   * - ``rebuild.rd_valid``, ``rebuild.rd_addr``
+     - request flop loaded one active cycle ahead (gated by ``rst_ni``), pass pointer
+   * - ``wr_valid``, ``wr_addr``, ``wr_share``, ``wr_stamp``
+     - head of the write-back queue, ``wr_valid`` gated by ``rst_ni``
+   * - ``wr_writeback``, ``rd_group``
+     - constants
+   * - ``ctl.busy``, ``ctl.done``, ``ctl.error``, ``ctl.lost``, ``ctl.progress``
+     - pass status flops and the pass pointer
+   * - ``ctl.wb_lost``
+     - loss count flop
+
+Inside the unit, the result pairing of ``ldr_scrub_wb`` still passes ``res`` and
+``wr_ready`` to its ``match``, ``match_uncorr`` and ``lost`` outputs in the same cycle.
+These end at the pass status and loss count flops of ``ldr_scrub``, and ``match_uncorr``
+is a plain wire of ``res_uncorr_i``.
+
 Block scrub
 -----------
 
@@ -70,9 +103,15 @@ read address is
 
    ((n >> p) * 64 + 4b + i) mod 2**WordsLog2
 
-The address is taken from ``tbase.frame`` in the request slot. Scrub blocks start at
-transmit slot ``S - 8``, at least 8 slots into the frame, so the request slot
-(``ReqToTx`` earlier) always lies in the frame of its transmit slot. The address is a
+The request is formed one active cycle ahead and registered. In the active cycle before
+the request, ``sched.ar_kind`` gives the kind of the next request slot and the transmit
+slot is ``sched.req_slot + 1``. The frame number, ``tbase.started`` and the scrub
+settings are taken in that earlier cycle. Scrub blocks start at transmit slot ``S - 8``,
+at least 8 slots into the frame, and end 5 slots before its end, so both the request
+slot (``ReqToTx`` earlier) and the cycle before it lie in the frame of the transmit
+slot. The settings change only at a frame edge, so they are those of the request slot
+too. The read of the first scrub slot after ``tbase.started`` rises is not requested
+when the two fall in the same active cycle. The address is a
 function of the frame number alone, so a channel that rejoins scrubs the same words as
 the others and no pointer needs to be agreed.
 
@@ -85,7 +124,10 @@ Rebuild pass
 ``ctl.start`` is taken in an active cycle (slot 0 of a frame). It sets the pointer to 0,
 raises ``ctl.busy`` from the next cycle and clears ``ctl.error``. In every active cycle
 whose ``sched.req_kind`` is ``SlotRebuild`` the pass reads the word at the pointer and
-moves the pointer on, until word ``2**WordsLog2 - 1`` has been requested. The pointer
+moves the pointer on, until word ``2**WordsLog2 - 1`` has been requested. As for the
+scrub, the read is registered from ``sched.ar_kind`` and the pointer's next value in the
+active cycle before. The request slot of slot 0 is never a rebuild slot, so a ``start``
+never meets a rebuild read, which ``a_rebuild_read`` checks. The pointer
 then stays at that word. Rebuild slots that come while no words are left to request, or
 while no pass runs, are not used.
 
@@ -98,7 +140,8 @@ while no pass runs, are not used.
      - high from the cycle after ``start`` up to and including the ``done`` cycle
    * - ``ctl.done``
      - one active cycle, the cycle after the slot in which ``res`` carries the result of
-       the last word
+       the last word. The flop holds over the slack cycles before it, so ``done`` must be
+       taken only in an active cycle
    * - ``ctl.error``
      - set by an uncorrectable result of the pass or a lost rebuild write-back, cleared
        by ``start``, and already updated in the ``done`` cycle
@@ -108,7 +151,7 @@ while no pass runs, are not used.
    * - ``ctl.lost``
      - set by a lost rebuild write-back, cleared by ``start``, like ``ctl.error``
    * - ``ctl.wb_lost``
-     - scrub and rebuild write-backs lost in this cycle, 0 to 4
+     - scrub and rebuild write-backs lost in the cycle before, 0 to 4
 
 A ``start`` while a pass runs restarts the pass. Results of reads that the old pass
 left in flight still get their write-backs, but they count neither for ``done`` nor for
@@ -146,13 +189,13 @@ overdue read and a lost push are two different words and can meet in one cycle. 
 counts are added on ``ctl.wb_lost`` for the fault policy, which keeps the agreed
 ``WB_LOST`` count.
 
-The count reaches ``ctl.wb_lost`` in the cycle of the loss, because the fault policy
-samples it at a frame edge together with the losses of that edge cycle. To keep this
-path short, both age compares use a copy of the share stamp that is registered one
-cycle ahead (``rd_stamp + active``), and the inputs (``res``, ``wr_ready``, ``active``)
-only select among losses formed from registers. The copy equals ``rd_stamp`` only if the
-share array resets its stamp with this unit and advances it by exactly one per active
-cycle, which ``a_stamp_step`` checks.
+The sum is registered and shows on ``ctl.wb_lost`` for one cycle, the cycle after the
+loss, which may be a slack cycle. The fault policy adds it in every cycle, so nothing is
+missed, and a loss in the last slot of a frame counts for the next frame. Both age
+compares use a copy of the share stamp that is registered one cycle ahead
+(``rd_stamp + active``), which keeps ``rd_stamp`` off the loss logic. The copy equals
+``rd_stamp`` only if the share array resets its stamp with this unit and advances it by
+exactly one per active cycle, which ``a_stamp_step`` checks.
 
 Stale write-backs are the share array's concern. It drops a write-back when a
 processor write to the same word was pushed in any slot from the read's request slot
@@ -258,8 +301,8 @@ processor write, corrected local shares and uncorrectable words were all seen.
      - ``WordsLog2 = 8``, 1,024-cycle frames, channel 0
      - pass
    * - ``lint-scrub``
-     - full size and ``WordsLog2 = 10``, Verilator ``-Wall`` and slang
-     - clean
+     - full size and ``WordsLog2 = 10``, Verilator ``-Wall`` and slang, port path check
+     - clean, no input but ``rst_ni`` reaches an output
    * - ``formal-scrub``
      - ``WordsLog2 = 2``, bmc to a depth of 14 cycles
      - pass (bounded)
@@ -296,7 +339,10 @@ Proof
 kinds, active cycles, ``start``, the frame number, the scrub settings, the result data
 and status and ``wr_ready`` on both ports are free. Transmit slots count up by one per
 active cycle, scrub kinds come only on scrub block positions, and every share slot
-returns a result of its own kind and slot three active cycles later. The properties are
+returns a result of its own kind and slot three active cycles later. As in the
+schedule, ``ar_kind`` is the next active cycle's ``req_kind``, a ``start`` never comes
+in a rebuild slot, and the frame number and the scrub settings of a scrub slot are
+those of the active cycle before. The properties are
 the single-expression forms above.
 
 The bound is 14 cycles from reset (abc bmc3, 3 minutes 39 seconds of CPU time and 9
@@ -328,10 +374,13 @@ placement is:
      - +25.4 ps
      - ``res_valid_i`` to ``wb_lost_o[1]``
 
-The remaining input paths to ``wb_lost_o`` run through the transmit-slot compare of
-``match_o`` and have 25 to 33 ps of slack. The mapping is timed against the clock period
-alone, so it leaves them as chains of wide gates, and the layout's repair has to keep
-them. The layout of this version has not been run yet.
+The remaining input paths to ``wb_lost_o`` ran through the transmit-slot compare of
+``match_o`` and had 25 to 33 ps of slack. The layout of that version (``make pnr
+UNIT=scrub``) missed setup at the slow corner by 39.2 ps on an input-to-output path.
+The unit now registers every output (see `Registered outputs`_), so the inputs end at
+flops and ``wb_lost_o`` starts at one. The wrapper also carries ``ar_kind_i`` and
+``rd_addr_o`` now, so the layout sees the scrub address logic. Neither synthesis nor the
+layout of this version has been run yet.
 
 Not yet run: the unit in the top-level testbench and an unbounded proof. The scrub
 address uses a variable shift of the frame number by ``scrub_period``, which is small.
