@@ -111,9 +111,9 @@ at least 8 slots into the frame, and end 5 slots before its end, so both the req
 slot (``ReqToTx`` earlier) and the cycle before it lie in the frame of the transmit
 slot. The settings change only at a frame edge, so they are those of the request slot
 too. The read of the first scrub slot after ``tbase.started`` rises is not requested
-when the two fall in the same active cycle. The address is a
-function of the frame number alone, so a channel that rejoins scrubs the same words as
-the others and no pointer needs to be agreed.
+when the two fall in the same active cycle. The address is a function of the frame
+number alone, so a channel that rejoins scrubs the same words as the others and no
+pointer needs to be agreed.
 
 One scrub pass covers ``2**WordsLog2 / 64`` eligible frames. At full size with ``p = 0``
 that is 8,192 frames of 4,096 cycles.
@@ -127,9 +127,9 @@ whose ``sched.req_kind`` is ``SlotRebuild`` the pass reads the word at the point
 moves the pointer on, until word ``2**WordsLog2 - 1`` has been requested. As for the
 scrub, the read is registered from ``sched.ar_kind`` and the pointer's next value in the
 active cycle before. The request slot of slot 0 is never a rebuild slot, so a ``start``
-never meets a rebuild read, which ``a_rebuild_read`` checks. The pointer
-then stays at that word. Rebuild slots that come while no words are left to request, or
-while no pass runs, are not used.
+never meets a rebuild read, which ``a_rebuild_read`` checks. The pointer then stays at
+that word. Rebuild slots that come while no words are left to request, or while no pass
+runs, are not used.
 
 .. list-table::
    :header-rows: 1
@@ -275,8 +275,8 @@ The testbench checks, against its own model:
   the share array's drop rule, so a correction that was lost or a stale write-back that
   was kept shows up as a wrong share;
 * the lost write-backs: a clean result skipped by the pushes, or pushed 64 slots or more
-  after its read, is lost in the model, and the sum of ``ctl.wb_lost`` must have
-  reached the model's count at every push and equal it at the end. After each pass the
+  after its read, is lost in the model, and the sum of ``ctl.wb_lost``, taken in every
+  cycle, must have reached the model's count at every push and equal it at the end. After each pass the
   testbench checks ``ctl.lost`` against the rebuild losses of that pass.
 
 The run goes through a coverage measurement without traffic, scrubbing under traffic at
@@ -339,11 +339,10 @@ Proof
 kinds, active cycles, ``start``, the frame number, the scrub settings, the result data
 and status and ``wr_ready`` on both ports are free. Transmit slots count up by one per
 active cycle, scrub kinds come only on scrub block positions, and every share slot
-returns a result of its own kind and slot three active cycles later. As in the
-schedule, ``ar_kind`` is the next active cycle's ``req_kind``, a ``start`` never comes
-in a rebuild slot, and the frame number and the scrub settings of a scrub slot are
-those of the active cycle before. The properties are
-the single-expression forms above.
+returns a result of its own kind and slot three active cycles later. As in the schedule,
+``ar_kind`` is the next active cycle's ``req_kind``, a ``start`` never comes in a
+rebuild slot, and the frame number and the scrub settings of a scrub slot are those of
+the active cycle before. The properties are the single-expression forms above.
 
 The bound is 14 cycles from reset (abc bmc3, 3 minutes 39 seconds of CPU time and 9
 minutes 48 seconds of wall time on a loaded machine). It holds a start, a whole pass of
@@ -375,10 +374,10 @@ placement is:
      - ``res_valid_i`` to ``wb_lost_o[1]``
 
 The remaining input paths to ``wb_lost_o`` ran through the transmit-slot compare of
-``match_o`` and had 25 to 33 ps of slack. The layout of that version (``make pnr
-UNIT=scrub``) missed setup at the slow corner by 39.2 ps on an input-to-output path.
-The unit now registers every output (see `Registered outputs`_), so the inputs end at
-flops and ``wb_lost_o`` starts at one. The wrapper also carries ``ar_kind_i`` and
+``match_o`` and had 25 to 33 ps of slack. In the layout of that version
+(``make pnr UNIT=scrub``) one input-to-output path missed setup at the slow corner by
+39.2 ps. The unit now registers every output (see `Registered outputs`_), so the inputs
+end at flops and ``wb_lost_o`` starts at one. The wrapper also carries ``ar_kind_i`` and
 ``rd_addr_o`` now, so the layout sees the scrub address logic. Neither synthesis nor the
 layout of this version has been run yet.
 
