@@ -381,5 +381,9 @@ end at flops and ``wb_lost_o`` starts at one. The wrapper also carries ``ar_kind
 ``rd_addr_o`` now, so the layout sees the scrub address logic. Neither synthesis nor the
 layout of this version has been run yet.
 
-Not yet run: the unit in the top-level testbench and an unbounded proof. The scrub
+With the registered outputs, the top-level tests of the 512-cycle build that exercise
+scrub and rebuild (``top_reint_scrub``, ``top_scrub_repair``, ``top_uncorr_scrub``,
+``top_uncorr_rebuild``, ``top_scrub_cover``, ``top_wb_lost_scrub`` and
+``top_wb_lost_rebuild``) pass. ``top_groups_pairs_scrub`` was not run on this version.
+Not yet run: an unbounded proof. The scrub
 address uses a variable shift of the frame number by ``scrub_period``, which is small.
