@@ -44,35 +44,16 @@ function automatic real review_spread(input bit [NumChannels-1:0] set, input rea
   return worst;
 endfunction
 
-// Entries in one bank's write queue of channel 0.
-function automatic int review_queue_level(input int bank);
-  case (bank)
-    0: return int'(g_chan[0].u_dut.u_share.u_wq.count_q[0]);
-    1: return int'(g_chan[0].u_dut.u_share.u_wq.count_q[1]);
-    2: return int'(g_chan[0].u_dut.u_share.u_wq.count_q[2]);
-    default: return int'(g_chan[0].u_dut.u_share.u_wq.count_q[3]);
-  endcase
-endfunction
+`include "ldr_tb_share_probe.svh"
 
 // CLUSTER RESET TRANSITIONS
 // Frame whose edge brings the first rise and the following fall of every channel's cluster
-// reset, found by polling each cycle until every channel of the set has fallen again, and
-// the level of a bank's write queue in channel 0 at the rise.
+// reset, found by polling each cycle until every channel of the set has fallen again.
 task automatic review_watch_restart(input bit [NumChannels-1:0] set, input int frames,
                                     output longint rise[NumChannels], output longint fall[NumChannels]);
-  int level;
-  review_watch_queue(set, frames, 0, rise, fall, level);
-endtask
-
-task automatic review_watch_queue(input bit [NumChannels-1:0] set, input int frames, input int bank,
-                                  output longint rise[NumChannels], output longint fall[NumChannels],
-                                  output int level);
   bit done;
   int guard;
-  int last_level;
   logic previous[NumChannels];
-  level = -1;
-  last_level = review_queue_level(bank);
   for (int c = 0; c < NumChannels; c++) begin
     rise[c] = -1;
     fall[c] = -1;
@@ -82,8 +63,6 @@ task automatic review_watch_queue(input bit [NumChannels-1:0] set, input int fra
   do begin
     cycles(1);
     done = 1'b1;
-    if (previous[0] !== 1'b1 && cluster_rst[0] === 1'b1 && level < 0) level = last_level;
-    last_level = review_queue_level(bank);
     for (int c = 0; c < NumChannels; c++) begin
       if (previous[c] !== 1'b1 && cluster_rst[c] === 1'b1 && rise[c] < 0) rise[c] = review_edge_frame(c);
       if (previous[c] === 1'b1 && cluster_rst[c] === 1'b0 && fall[c] < 0) fall[c] = review_edge_frame(c);
@@ -465,50 +444,158 @@ task automatic test_review_restart_linkcomp();
 endtask
 
 // RESTART DURING A WRITE STORM
-// Narrow reads hold one bank while single writes and 2-beat writes start on its words,
-// with WVALID gaps. The bank's queue then stays near the level at which the share array
-// refuses pushes, and a word of a partly received burst waits for it at the restart edge.
-// Afterwards every stormed word must read alike in every channel, with a value the model
-// allows.
-// No read holds a bank in the last slots of a frame, so the queues drain there and the
-// stormed one is refusing at the edge in only some rounds. Eight rounds storm each bank
-// twice to reach that.
+// Narrow reads hold one bank in every processor slot while single writes keep its queue at
+// the level at which the share array refuses pushes. The three slots before a frame edge
+// carry no read, because their reads would serve the marker and round-1 slots of the next
+// frame, so every queue drains by three there, and one processor push a slot cannot hold
+// it at the refusal level. A refusal in the last slot needs a scrub write-back to the
+// stormed bank taken together with a processor write in the slot before, and which
+// write-back heads the scrub queue then depends on how many pushes were taken since scrub
+// block 14 was read. The storm therefore places a gap, a burst of reads to another bank, in
+// front of block 14 and tries one gap length a frame until the probe shows a refused write in
+// the last slot. It keeps that length through the restart edge. Reads sit on planned
+// processor slots and the command phase empties the scrub queue, so every frame with the
+// same gap ends alike.
 localparam longint StormBase = 1024;
-localparam int StormWords = 60;
-localparam int RefuseLevel = 6;  // wr_ready is low while a bank queue holds this many
+localparam int StormWindowWords = 11;  // written words in each 64-word scrub window
+localparam int StormWords = 4 * StormWindowWords;
+localparam int StormGapSlot = (FrameCycles / ScrubBlocks) * 15 - 11;  // 3 slots before block 14
+localparam int StormGapMax = 16;
+localparam int StormTries = 12;
 localparam int StormRounds = 8;
+localparam int RefuseLevel = 6;  // wr_ready is low while a bank queue holds this many
+localparam int StormGapGuess[4] = '{4, 6, 7, 8};  // first gap per bank, from a slot-level model
 
-function automatic void review_storm(input longint cc, input int bank, input int frames);
-  for (int i = 0; i < frames * SlotsPerFrame / 8; i++) narrow_read(cc, (StormBase + bank) * 8, 0, 8, "bank storm read");
-  for (int i = 0; i < frames * SlotsPerFrame / 4; i++) begin
-    void'(push_write(cc + i, 4'(i), word_addr(StormBase + 4 * (1 + i % StormWords) + bank), 1 + i % 2, BurstIncr,
-                     "bank storm write"));
+// Written words of a bank. They stay below offset 48 of their scrub window, so no processor
+// write drops the write-backs of blocks 12 to 15, which are the ones near the edge.
+function automatic longint storm_word(input int bank, input int index);
+  return StormBase + 64 * (index / StormWindowWords) + 4 * (1 + index % StormWindowWords) + bank;
+endfunction
+
+function automatic longint storm_frame_after(input longint cc);
+  longint slot0;
+  slot0 = chan_slot0(0);
+  return slot0 + ((cc - slot0) / SlotsPerFrame + 1) * SlotsPerFrame;
+endfunction
+
+// One frame of the storm from the cluster cycle of its slot 0. Each read burst is issued for
+// the transmit slot its first beat takes, so the reads tile the processor slots exactly.
+function automatic void storm_frame(input longint start, input int bank, input int gap);
+  int slots[$];
+  int first;
+  int i;
+  for (int t = 0; t < SlotsPerFrame; t++) if (is_proc_slot(t, FrameCycles)) slots.push_back(t);
+  first = 0;
+  while (slots[first] < StormGapSlot) first++;
+  i = 0;
+  while (i < slots.size()) begin
+    int beats;
+    longint word;
+    word = StormBase + bank;
+    beats = 8;
+    if (i < first) begin
+      beats = first - i;
+    end else if (i < first + gap) begin
+      word = StormBase + (bank + 2) % 4;
+      beats = first + gap - i;
+    end
+    if (beats > 8) beats = 8;
+    if (beats > slots.size() - i) beats = slots.size() - i;
+    narrow_read(start + slots[i] - ArToTx, word * 8, 0, beats, "bank storm read");
+    i += beats;
+  end
+  for (int k = 0; k < SlotsPerFrame / 4; k++) begin
+    void'(push_write(start + 4 * k, 4'(k), word_addr(storm_word(bank, int'(rng_range(0, StormWords - 1)))), 1,
+                     BurstIncr, "bank storm write"));
   end
 endfunction
+
+// Storms a bank until a frame ends on a refused write, sends the restart and keeps the
+// working gap up to the edge.
+task automatic storm_until_refused(input int bank, output int gap);
+  int tries[$];
+  longint start[$];
+  int planned[$];
+  int tried;
+  tries.push_back(StormGapGuess[bank]);
+  for (int d = 1; d <= StormGapMax; d++) begin
+    if (StormGapGuess[bank] + d <= StormGapMax) tries.push_back(StormGapGuess[bank] + d);
+    if (StormGapGuess[bank] - d >= 0) tries.push_back(StormGapGuess[bank] - d);
+  end
+
+  // warm-up frame, then one gap a frame, planned a frame ahead
+  start.push_back(storm_frame_after(issue_base()));
+  planned.push_back(-1);
+  storm_frame(start[0], bank, tries[0]);
+  start.push_back(start[0] + SlotsPerFrame);
+  planned.push_back(tries[0]);
+  storm_frame(start[1], bank, tries[0]);
+  tried = 1;
+  gap = -1;
+  while (gap < 0) begin
+    longint next;
+    int ends;
+    ends = probe_frame_ends;
+    wait_cc(start[0] + SlotsPerFrame + 8);
+    if (probe_frame_ends == ends) fail("share probe saw no frame end");
+    if (planned[0] >= 0) begin
+      $display("%t bank %0d, gap %0d: %0d entries in the last slot, write %s", $realtime, bank, planned[0],
+               probe_end_level[bank], probe_end_refused ? "refused" : "taken");
+      if (probe_end_refused && probe_end_level[bank] >= RefuseLevel) gap = planned[0];
+      else if (tried >= StormTries) gap = planned[0];
+    end
+    next = start[start.size() - 1] + SlotsPerFrame;
+    void'(start.pop_front());
+    void'(planned.pop_front());
+    if (gap >= 0) break;
+    start.push_back(next);
+    planned.push_back(tries[tried]);
+    storm_frame(next, bank, tries[tried]);
+    tried++;
+  end
+
+  // The restart is written after the round-1 slots, so its command goes out in the next
+  // frame and executes at an edge that the chosen gap reaches.
+  begin
+    longint next;
+    next = start[start.size() - 1] + SlotsPerFrame;
+    storm_frame(next, bank, gap);
+    wait_cc(start[0] + 64);
+    fault_send_restart();
+    for (int f = 1; f <= 6; f++) storm_frame(next + f * SlotsPerFrame, bank, gap);
+  end
+endtask
 
 task automatic test_review_restart_storm();
   int first;
   fault_allow_frames(500);
   fill_region(StormBase, 256);
   first = int'(rng_range(0, 3));
+  wvalid_gap_pct = 0;
   for (int round = 0; round < StormRounds; round++) begin
     int bank;
-    int level;
+    int gap;
+    int restarts;
     longint cc;
     longint rise[NumChannels];
     longint fall[NumChannels];
     bank = (first + round) % 4;
     $display("%t storm on bank %0d", $realtime, bank);
-    wvalid_gap_pct = 30;
-    cc = issue_base();
-    review_storm(cc, bank, 6);
-    wait_cc(cc + 2 * SlotsPerFrame + int'(rng_range(0, SlotsPerFrame)));
-    fault_send_restart();
-    review_watch_queue(4'hf, 40, bank, rise, fall, level);
+    restarts = probe_restarts;
+    storm_until_refused(bank, gap);
+    review_watch_restart(4'hf, 40, rise, fall);
     fault_note_restart();
-    wvalid_gap_pct = 0;
-    $display("%t write queue of bank %0d held %0d entries at the restart edge", $realtime, bank, level);
-    if (level >= RefuseLevel) hit("write queue refusing at a restart");
+    $display("%t round %0d, bank %0d, gap %0d: %0d entries at the restart edge, write %s", $realtime, round, bank,
+             gap, probe_edge_level[bank], probe_edge_withdrawn ? "refused and withdrawn" :
+             probe_edge_refused ? "refused" : "taken");
+    if (probe_restarts != restarts + 1) begin
+      fail($sformatf("share probe saw %0d restart slots in round %0d", probe_restarts - restarts, round));
+    end else if (!probe_edge_withdrawn || probe_edge_level[bank] < RefuseLevel) begin
+      fail($sformatf("round %0d: bank %0d queue held %0d entries at the restart edge, write %s", round, bank,
+                     probe_edge_level[bank], probe_edge_refused ? "refused" : "taken"));
+    end else begin
+      hit("write queue refusing at a restart");
+    end
     for (int c = 0; c < NumChannels; c++) begin
       if (rise[c] != rise[0] || fall[c] != fall[0]) fail($sformatf("ch%0d cluster reset from frame %0d to %0d, ch0 from %0d to %0d",
                                                                  c, rise[c], fall[c], rise[0], fall[0]));
@@ -518,8 +605,8 @@ task automatic test_review_restart_storm();
     // reads of the stormed words and the rest of their bursts
     cc = issue_base();
     for (int i = 0; i < StormWords; i++) begin
-      void'(push_read(cc + 3 * i, 4'(i), word_addr(StormBase + 4 * (1 + i) + bank), 1, BurstIncr, "stormed word"));
-      void'(push_read(cc + 3 * i + 1, 4'(i), word_addr(StormBase + 4 * (1 + i) + bank), 2, BurstIncr, "stormed burst"));
+      void'(push_read(cc + 3 * i, 4'(i), word_addr(storm_word(bank, i)), 1, BurstIncr, "stormed word"));
+      void'(push_read(cc + 3 * i + 1, 4'(i), word_addr(storm_word(bank, i)), 2, BurstIncr, "stormed burst"));
     end
     void'(push_read(cc + 200, 4'hf, word_addr(StormBase + bank), 8, BurstIncr, "storm read word"));
     fault_drain();
