@@ -381,15 +381,22 @@ reference for its decisions, and the marker times of the frame monitor give the 
        moves by at most 0.5 cycle across the restart, and ``LINK_COMP`` reads back
        unchanged after it
    * - ``top_review_restart_storm``
-     - 8-beat narrow reads of one word in every processor slot and single and 2-beat
-       writes starting on 60 other words of its bank, WVALID low 30% of cycles, for six
-       frames with a restart two to three frames in, then single and 2-beat reads of the
-       written words, in eight rounds that storm each bank twice from a random first bank
+     - eight rounds that storm each bank twice from a random first bank. 8-beat narrow
+       reads of one word of the bank are issued for exact transmit slots, so that they take
+       every processor slot, and single writes go to 44 other words of the bank below offset
+       48 of their 64-word scrub windows, one every four cycles. A gap, a burst of reads of
+       the opposite bank's word, starts three slots before scrub block 14. After a warm-up
+       frame each frame tries one gap length, first a guess per bank, until the last slot of
+       a frame shows a refused processor write. The storm keeps that length, sends the
+       restart after the round-1 slots of the next frame, and after the cluster reset reads
+       the written words with single and 2-beat reads
      - every read against the model (the old value or a later write), identical in all
        four channels, the cluster reset on the same edges everywhere, no assertion and
-       nothing excluded. The stormed bank's write queue in channel 0
-       (``u_share.u_wq.count_q``) must hold at least 6 entries, so that the share array
-       refuses pushes, at the restart edge of at least one round
+       nothing excluded. In every round the share probe of channel 0
+       (``dv/top/ldr_tb_share_probe.svh``) must show a processor write refused in the slot
+       before the restart slot, with the stormed bank's queue at 6 entries or more, and
+       withdrawn in the restart slot. A round that finds no working gap within 12 tries
+       fails at its restart edge
    * - ``top_review_phy_repeat``, ``top_review_phy_drop``
      - 700 reads of 1 to 8 beats, and in mid-frame one PHY repeats one flit (its delay
        grows by one cycle) or drops one (a delay of one cycle set earlier is taken back)
@@ -448,13 +455,47 @@ test-top``, on release 1.0 and on a merge of the four fixes.
   (``top_review_skew_silent_4096``), against 2.81 cycles for release 1.0 at 4096.
 * Every read of these tests had a first-beat latency of 31.
 
-At a read latency of 32 the storm's three rounds held the stormed queue at 4 or 5 entries at
-each restart edge. No read holds a bank in the last slots of a frame, so every queue drains
-there, and a queue that enters that window at the refusal level usually reaches the edge one
-entry lower. The test now runs eight rounds, each bank twice. With seed 403 the levels at the
-eight edges were 5, 4, 5, 5, 4, 6, 5 and 5, and seeds 405 to 408 reached 6 in one or two
-rounds each. Seed 404 stays at 4 or 5, and only rounds on bank 0 ever reached 6, which we
-have not explained.
+At a read latency of 32 the storm's rounds held the stormed queue at 4 or 5 entries at
+almost every restart edge, and only rounds on bank 0 ever reached 6. A trace of the share
+array in channel 0 explains both. The three slots before a frame edge (508 to 510 at
+``FrameCycles`` = 512) carry no read, because a read requested there would serve the
+marker and round-1 slots of the next frame. Every queue therefore drains by one in each of
+them, while the processor adds at most one push a slot and none while any queue holds 6
+entries. A queue at 6 entering slot 508 is at 5 in slot 510 whatever the processor does, so
+processor writes alone never leave a queue refusing in the last slot. A refusal there needs
+a scrub write-back to the stormed bank taken in slot 509 together with a processor write to
+the same bank, at 5 entries. The scrub queue runs up to a block behind under the storm, so
+the write-back at its head in slot 509 is most often the first word of block 14, which lies
+in bank 0. In the round of seed 403 that reached 6, slot 509 took the write-back of word
+``0xff8`` and the processor write of word ``0x468``, both in bank 0. In a bank-3 round of
+the same seed slot 509 took the write-back of word ``0x2ba`` (bank 2) and the bank-3 word
+came one slot late. No RTL rule is broken: the queues drain as the share array specifies.
+
+The storm was rebuilt as the table above describes. We ran it by hand on the 512-cycle
+build with seeds 403 to 406. Each round gives the bank, the gap length found and whether
+the restart edge showed a refused and withdrawn processor write (6 entries) or not (5).
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - rounds (bank, gap, edge)
+   * - 403
+     - 3, 8, refused; 0, 4, refused; 1, none in 12 tries, missed
+   * - 404
+     - 3, 8, refused; 0, 4, missed; 1, 6, refused; 2, 6, refused
+   * - 405
+     - 2, 5, missed; 3, 8, refused; 0, 4, refused
+   * - 406
+     - 2, 6, missed; 3, 8, refused; 0, 4, refused; 1, 6, refused
+
+The first guesses came from a slot-level model of the queues and the scrub write-backs,
+and they hit at once on banks 3 and 0 in every round. A gap that ends one frame on a refused
+write does not always end the restart frame on one (bank 0 in seed 404, bank 2 in seeds
+405 and 406), because the processor write supply differs from frame to frame, and bank 1
+found no gap in seed 403. The test fails in those rounds and is in the known-failure list.
+The runs were stopped after the rounds listed, and the other review tests were not rerun
+with this change except ``top_review_restart_linkcomp``.
 
 The PHY model used to lose half a cycle of any recovered-clock phase of half a cycle or
 more in Verilator, which takes the right-hand side of a delayed nonblocking assignment
