@@ -454,8 +454,8 @@ endtask
 // block 14 was read. The storm therefore places a gap, a burst of reads to another bank, in
 // front of block 14 and tries one gap length a frame until the probe shows a refused write in
 // the last slot. It keeps that length through the restart edge. Reads sit on planned
-// processor slots and the command phase empties the scrub queue, so every frame with the
-// same gap ends alike.
+// processor slots and the command phase empties the scrub queue, but the processor write
+// supply still varies from frame to frame, so a gap that worked once can miss at the edge.
 localparam longint StormBase = 1024;
 localparam int StormWindowWords = 11;  // written words in each 64-word scrub window
 localparam int StormWords = 4 * StormWindowWords;
