@@ -472,30 +472,38 @@ the same seed slot 509 took the write-back of word ``0x2ba`` (bank 2) and the ba
 came one slot late. No RTL rule is broken: the queues drain as the share array specifies.
 
 The storm was rebuilt as the table above describes. We ran it by hand on the 512-cycle
-build with seeds 403 to 406. Each round gives the bank, the gap length found and whether
-the restart edge showed a refused and withdrawn processor write (6 entries) or not (5).
+build with seeds 403 to 406, eight rounds each. Each round is given as its bank, the gap
+length it kept (1 after 12 tries without a refusal) and whether the restart edge showed a
+refused and withdrawn processor write with 6 entries (R) or a taken write with 5 (M).
 
 .. list-table::
    :header-rows: 1
 
    * - seed
-     - rounds (bank, gap, edge)
+     - rounds 0 to 7
+     - refused
    * - 403
-     - 3, 8, refused; 0, 4, refused; 1, none in 12 tries, missed
+     - 3/8 R, 0/4 R, 1/1 M, 2/6 R, 3/8 R, 0/4 R, 1/6 R, 2/6 R
+     - 7 of 8
    * - 404
-     - 3, 8, refused; 0, 4, missed; 1, 6, refused; 2, 6, refused
+     - 3/8 R, 0/4 M, 1/6 R, 2/6 R, 3/8 R, 0/4 M, 1/6 R, 2/5 M
+     - 5 of 8
    * - 405
-     - 2, 5, missed; 3, 8, refused; 0, 4, refused
+     - 2/5 M, 3/8 R, 0/4 R, 1/1 M, 2/6 R, 3/8 R, 0/4 R, 1/1 M
+     - 5 of 8
    * - 406
-     - 2, 6, missed; 3, 8, refused; 0, 4, refused; 1, 6, refused
+     - 2/6 M, 3/8 R, 0/4 R, 1/6 R, 2/6 M, 3/8 R, 0/4 R, 1/1 M
+     - 5 of 8
 
-The first guesses came from a slot-level model of the queues and the scrub write-backs,
-and they hit at once on banks 3 and 0 in every round. A gap that ends one frame on a refused
-write does not always end the restart frame on one (bank 0 in seed 404, bank 2 in seeds
-405 and 406), because the processor write supply differs from frame to frame, and bank 1
-found no gap in seed 403. The test fails in those rounds and is in the known-failure list.
-The runs were stopped after the rounds listed, and the other review tests were not rerun
-with this change except ``top_review_restart_linkcomp``.
+The first guesses came from a slot-level model of the queues and the scrub write-backs.
+Bank 3 refused at the edge in all 8 rounds and bank 0 in 6. Bank 1 found no gap in 4 rounds,
+and bank 2 found one in every round but missed at the edge in 4. A gap that ends one frame
+on a refused write therefore does not always end the restart frame on one, because the
+processor write supply differs from frame to frame. Every other check of the test held in
+all 32 rounds: reads against the model, the four channels identical, the cluster reset on
+the same edges and nobody excluded. The test fails on the missed rounds and is in the
+known-failure list. With the change we also reran ``top_review_join_policy``,
+``top_review_restart_linkcomp`` and ``top_review_phy_repeat``, which pass.
 
 The PHY model used to lose half a cycle of any recovered-clock phase of half a cycle or
 more in Verilator, which takes the right-hand side of a delayed nonblocking assignment
