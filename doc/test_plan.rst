@@ -502,8 +502,10 @@ on a refused write therefore does not always end the restart frame on one, becau
 processor write supply differs from frame to frame. Every other check of the test held in
 all 32 rounds: reads against the model, the four channels identical, the cluster reset on
 the same edges and nobody excluded. The test fails on the missed rounds and is in the
-known-failure list. With the change we also reran ``top_review_join_policy``,
-``top_review_restart_linkcomp`` and ``top_review_phy_repeat``, which pass.
+known-failure list, where the runner (``dv/scripts/ldr_top_tests.py --only``) reports it
+as a known failure with every read at latency 32. With the change we also reran
+``top_review_join_policy``, ``top_review_restart_linkcomp``, ``top_review_phy_repeat`` and
+``top_review_phy_drop``, which pass. The skew tests were not rerun.
 
 The PHY model used to lose half a cycle of any recovered-clock phase of half a cycle or
 more in Verilator, which takes the right-hand side of a delayed nonblocking assignment
