@@ -23,6 +23,7 @@ module ldr_frame
   localparam int unsigned PhaseW = FrameW + 2;
   localparam int unsigned ListenCycles = FrameCycles;
   localparam int unsigned RoundW = 5;
+  localparam int unsigned SettleW = $clog2(CoarseSettleRounds + 1);
   localparam int unsigned OffsetW = FrameNumW + FrameW;
   localparam int unsigned LonelyW = 3;
   localparam logic [PosW-1:0] LastSlot = PosW'(FrameCycles - 2);
@@ -42,6 +43,8 @@ module ldr_frame
   logic        [     PosW-1:0]                timer_d;
   logic        [   RoundW-1:0]                rounds_q;
   logic        [   RoundW-1:0]                rounds_d;
+  logic        [  SettleW-1:0]                settle_count_q;
+  logic        [  SettleW-1:0]                settle_count_d;
   logic                                       lock_pending_q;
   logic                                       lock_pending_d;
   logic                                       lonely_q;
@@ -204,6 +207,34 @@ module ldr_frame
 
   assign support = 2'(meas_valid[0]) + 2'(meas_valid[1]) + 2'(meas_valid[2]);
 
+  // START CATCH-UP
+  // Two codes beyond CatchCode mean a fault-free neighbour more than 6 cycles away, which the
+  // locked bounds never allow, so this only fires while a channel that locked early still trails
+  // or leads the others. The step plus the slack stays below the distance that the codes show.
+  localparam logic signed [MeasW-1:0] CatchCode = MeasW'(CatchCodeMin);
+  localparam logic [PosW-1:0] CatchPos = PosW'(CatchApplyPos);
+
+  logic [NumLinks-1:0] far_late;
+  logic [NumLinks-1:0] far_early;
+  logic                catch_late;
+  logic                catch_early;
+  logic                catch_later_q;
+  logic                catch_later_d;
+  logic                catch_earlier_q;
+  logic                catch_earlier_d;
+
+  always_comb begin
+    for (int l = 0; l < NumLinks; l++) begin
+      far_late[l]  = meas_valid[l] & ($signed(meas[l]) >= CatchCode);
+      far_early[l] = meas_valid[l] & ($signed(meas[l]) <= -CatchCode);
+    end
+  end
+
+  assign catch_late = (far_late[0] & far_late[1]) | (far_late[0] & far_late[2])
+                    | (far_late[1] & far_late[2]);
+  assign catch_early = (far_early[0] & far_early[1]) | (far_early[0] & far_early[2])
+                     | (far_early[1] & far_early[2]);
+
   // ANNOUNCEMENTS
   logic [1:0] announced;
 
@@ -333,9 +364,12 @@ module ldr_frame
     slack_d = slack_q;
     timer_d = timer_q;
     rounds_d = rounds_q;
+    settle_count_d = settle_count_q;
     lock_pending_d = lock_pending_q;
     lonely_d = lonely_q;
     lonely_frames_d = lonely_frames_q;
+    catch_later_d = 1'b0;
+    catch_earlier_d = 1'b0;
 
     if (join_apply) begin
       mode_d = ModeCoarse;
@@ -343,6 +377,7 @@ module ldr_frame
       frame_d = join_frame;
       slack_d = 2'd1;
       rounds_d = '0;
+      settle_count_d = '0;
       lock_pending_d = join_running_q;
       lonely_d = 1'b0;
       lonely_frames_d = '0;
@@ -364,6 +399,7 @@ module ldr_frame
             frame_d = '0;
             slack_d = 2'd1;
             rounds_d = '0;
+            settle_count_d = '0;
             lock_pending_d = 1'b0;
           end
         end
@@ -375,12 +411,29 @@ module ldr_frame
             {frame_d, pos_d[FrameW-1:0]} = {frame_q, pos_q[FrameW-1:0]} + 1'b1 - jump_q;
             pos_d[FrameW] = 1'b0;
             rounds_d = rounds_q + 1'b1;
-            if (settled_q | (rounds_q == RoundW'(CoarseMaxRounds - 1))) begin
+            settle_count_d = settled_q ? settle_count_q + 1'b1 : '0;
+            if ((settled_q & (settle_count_q == SettleW'(CoarseSettleRounds - 1)))
+                | (rounds_q == RoundW'(CoarseMaxRounds - 1))) begin
+              lock_pending_d = 1'b1;
+            end
+          end
+
+          // A catch-up leaves the frame for the rest of this one, since slots must run in order
+          // while locked, and locks again at its edge.
+          if (mode_q == ModeLocked) begin
+            catch_later_d   = catch_later_q & (pos_q != CatchPos);
+            catch_earlier_d = catch_earlier_q & (pos_q != CatchPos);
+            if ((catch_later_q | catch_earlier_q) & (pos_q == CatchPos)) begin
+              mode_d = ModeCoarse;
+              pos_d = catch_later_q ? pos_q + 1'b1 - PosW'(CatchStep)
+                                    : pos_q + 1'b1 + PosW'(CatchStep);
               lock_pending_d = 1'b1;
             end
           end
 
           if ((mode_q == ModeLocked) & meas_clear) begin
+            catch_later_d = catch_late & ~cluster_run_i;
+            catch_earlier_d = catch_early & ~cluster_run_i;
             slack_d = slack_choice;
             lonely_d = (support < 2'd2);
             lonely_frames_d = (support < 2'd2) ? lonely_frames_q + 1'b1 : '0;
@@ -425,9 +478,12 @@ module ldr_frame
       slack_q <= 2'd1;
       timer_q <= '0;
       rounds_q <= '0;
+      settle_count_q <= '0;
       lock_pending_q <= 1'b0;
       lonely_q <= 1'b0;
       lonely_frames_q <= '0;
+      catch_later_q <= 1'b0;
+      catch_earlier_q <= 1'b0;
       now_q <= '0;
     end else begin
       mode_q <= mode_d;
@@ -436,9 +492,12 @@ module ldr_frame
       slack_q <= slack_d;
       timer_q <= timer_d;
       rounds_q <= rounds_d;
+      settle_count_q <= settle_count_d;
       lock_pending_q <= lock_pending_d;
       lonely_q <= lonely_d;
       lonely_frames_q <= lonely_frames_d;
+      catch_later_q <= catch_later_d;
+      catch_earlier_q <= catch_earlier_d;
       now_q <= now_q + 1'b1;
     end
   end
@@ -452,7 +511,7 @@ module ldr_frame
 
   assign running_d = (mode_d == ModeLocked);
   assign started_d = running_d & cluster_run_i;
-  assign active_d  = running_d & (pos_d <= LastSlot);
+  assign active_d = running_d & (pos_d <= LastSlot);
 
   // Started is taken straight from cluster_run_i, like the cluster reset, so a slot 0 with no
   // slack before it already shows the new value. Only the marker state lags one cycle.

@@ -27,6 +27,10 @@ package ldr_frame_pkg;
   localparam int unsigned CoarseEvalPos = BeaconPeriod / 2;
   localparam int unsigned CoarseExitBand = 2;
   localparam int unsigned CoarseMaxRounds = 16;
+  localparam int unsigned CoarseSettleRounds = 3;  // settled rounds in a row before locking
+  localparam int unsigned CatchCodeMin = 13;  // half cycles, two codes this far start a catch-up
+  localparam int unsigned CatchStep = 4;  // cycles moved by a catch-up, besides the slack
+  localparam int unsigned CatchApplyPos = 160;  // past the decision, outside any other step
   localparam int unsigned JoinAgree = 3;  // cycles between two remote edges that agree
   localparam int unsigned LonelyFrames = 4;  // locked frames without two supporters
 

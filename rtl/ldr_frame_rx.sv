@@ -94,22 +94,27 @@ module ldr_frame_rx
   end
 
   // A coarse jump moves the local edge, so a stored offset moves with it and stays usable for
-  // the next round. An offset not refreshed for a whole round is dropped.
+  // the next round. An offset not refreshed for a whole round is dropped, except that a running
+  // sender's offset is kept for a frame, because it sends one marker a frame and not a beacon in
+  // every sub-frame.
   logic offset_fresh_q;
+  logic offset_running_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       offset_valid_o <= 1'b0;
       offset_fresh_q <= 1'b0;
+      offset_running_q <= 1'b0;
       offset_o <= '0;
     end else if (carries_frame & has_frame_i) begin
       offset_valid_o <= 1'b1;
       offset_fresh_q <= 1'b1;
+      offset_running_q <= state_running(marker.state);
       offset_o <= jump_i ? offset - jump_value_i : offset;
     end else begin
       if (round_clear_i) begin
         offset_fresh_q <= 1'b0;
-        offset_valid_o <= offset_valid_o & offset_fresh_q;
+        offset_valid_o <= offset_valid_o & (offset_fresh_q | (offset_running_q & rec_valid_o));
       end
       if (jump_i) begin
         offset_o <= offset_o - jump_value_i;

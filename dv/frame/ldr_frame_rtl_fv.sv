@@ -384,6 +384,7 @@ module ldr_frame_rtl_fv
       assert (tbase.frame_edge && (u_dut.pos_q == '0) && (tbase.frame == u_dut.frame_q));
       assert (!u_dut.lock_pending_q && !u_dut.lonely_q && (u_dut.lonely_frames_q == '0));
       assert (!u_dut.join_q);
+      assert (!u_dut.catch_later_q && !u_dut.catch_earlier_q);
     end
     if (rst_ni && !first_q && armed_q) begin
       assert (u_dut.mode_q == ModeLocked);
@@ -395,6 +396,7 @@ module ldr_frame_rtl_fv
       assert (u_dut.slack_q == slack_q);
       assert (!u_dut.lock_pending_q && !u_dut.lonely_q && (u_dut.lonely_frames_q == '0));
       assert (!u_dut.join_q);
+      assert (!u_dut.catch_later_q && !u_dut.catch_earlier_q);
       assert (u_dut.meas_valid == ref_valid_q);
       for (int l = 0; l < NumLinks; l++) begin
         assert (!ref_valid_q[l] ||
