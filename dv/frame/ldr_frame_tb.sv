@@ -228,6 +228,12 @@ module ldr_frame_tb;
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
+    // Rates of the start sweep, at one sign combination of ±100 ppm
+    if (!(scenario inside {"sweep", "sweep_twofaced", "sweep_silent", "overtake"})
+        && $value$plusargs("signs=%d", signs)) begin
+      for (int k = 0; k < NumCh; k++) ppm[k] = signs[k] ? -100 : 100;
+    end
+
     for (int k = 0; k < NumCh; k++) begin
       period_fs[k] = period_of(ppm[k]);
       next_period_fs[k] = period_fs[k];

@@ -11,13 +11,15 @@ FRAME_RUN := +verilator+rand+reset+2
 FRAME_CASES_512 := clean:1 clean:2 clean:3 clean:4 silent:5 silent:6 twofaced:7 twofaced:8 \
                    spread:9 circle:10 skewed:11 latejoin:12 latejoin_twofaced:13
 FRAME_CASES_4096 := circle:21 twofaced:22
-# Known failures of the start, scenario:band:seed at 512 cycles a frame with exact link model
-# edges. One channel locks early with the two-faced channel's help while the other two stay in
-# coarse mode a few cycles away from it, and the three edges come within 3 cycles of each other
-# only 8.69 (seed 413) and 8.44 (seed 410) frames after the last release. Such a run prints
+# Start cases at 512 cycles a frame, scenario:band:seed:edges with rounded or exact link model
+# edges. These are the worst seeds of frame-start-sweep and the runs that missed 8 frames
+# before the settled-round streak.
+FRAME_START_CASES := latejoin_twofaced:wide:413:exact latejoin_twofaced:narrow:410:exact \
+                     twofaced:wide:13:exact
+# Known failures of the start, scenario:band:seed with exact link model edges. Such a run prints
 # KNOWN FAIL when the start time is its only failure, and a listed case that passes fails the
 # target.
-FRAME_START_KNOWN := latejoin_twofaced:wide:413 latejoin_twofaced:narrow:410
+FRAME_START_KNOWN :=
 FRAME_REC_CASES := record_hold record_markers record_expire coarse_jump lonely
 # scenario:band:low:high link phases of the 4,096-cycle runs at every rate sign combination.
 # LINK_COMP takes the half-cycle step at or below each delay, except in the narrow silent runs,
@@ -151,6 +153,12 @@ test-frame: $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb \
 	  $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$${c#*:} $${!band} \
 	    +scenario=$${c%:*} +name=$${c%:*}:$$b +seed=$${c#*:} \
 	    $(call COV_FILE,$(FRAME_DIR)/f512/$${c%:*}_$${c#*:}_$$b.dat) | grep -v '^- '; done; done
+	@set -eo pipefail; $(FRAME_SH_BANDS) for c in $(FRAME_START_CASES); do \
+	  IFS=: read scen b s edges <<< "$$c"; band=band_$$b; exact=; \
+	  if [ $$edges = exact ]; then exact=+exact; fi; \
+	  $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$$s $${!band} $$exact \
+	    +scenario=$$scen +name=$$scen:$$b:$$s:$$edges +seed=$$s \
+	    $(call COV_FILE,$(FRAME_DIR)/f512/$${scen}_$${s}_$${b}_$$edges.dat) | grep -v '^- '; done
 	@set -o pipefail; $(FRAME_SH_BANDS) bad=0; for c in $(FRAME_START_KNOWN); do \
 	  IFS=: read scen b s <<< "$$c"; band=band_$$b; \
 	  out=$$($(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$$s $${!band} +exact \
@@ -208,6 +216,19 @@ test-frame: $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb \
 # The steered overtaking run at link phase 0.49 must part the edges by more than 4 cycles on the
 # locked rule that ignores narrow_band, which shows that the attack finds its fault. A rule that
 # holds the bound fails this target, so it is kept out of CI.
+# Start time over 2,000 seeds for each band, scenario and kind of link model edge, at 512 cycles
+# a frame, where a coarse round is half a frame. Odd seeds draw the rates from ±100 ppm and even
+# seeds take the 16 sign combinations in turn. Any run that fails or starts later than 8 frames
+# after the last reset release fails the target. About 35 minutes on 2 cores, so it is kept out
+# of CI.
+FRAME_START_SEEDS := 2000
+FRAME_START_SCENARIOS := twofaced,silent,latejoin_twofaced
+
+.PHONY: frame-start-sweep
+frame-start-sweep: $(FRAME_DIR)/f512/Vldr_frame_tb
+	python3 dv/frame/ldr_frame_start_sweep.py $< --seeds $(FRAME_START_SEEDS) --jobs $(NPROC) \
+	    --scenarios $(FRAME_START_SCENARIOS)
+
 .PHONY: frame-overtake-old
 frame-overtake-old: $(FRAME_DIR)/f4096/Vldr_frame_tb
 	@set -eo pipefail; $(FRAME_DIR)/f4096/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+71 \
