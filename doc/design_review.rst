@@ -7,7 +7,8 @@ plan step by step and held. The plan was then fixed as shown. Cases 17 to 27 and
 were found later, in the landed RTL and at integration, and were fixed the same way.
 Cases 28 and 30 to 32 come from a review of the plans for processing groups, the frame
 clock at every link phase and a late joiner's configuration, made before that work
-started. Case 33 comes from a review of the half-cycle frame clock and its skew model.
+started. Case 33 comes from a review of the half-cycle frame clock and its skew model, and
+case 34 from a seed sweep of the frame clock's start.
 
 .. list-table::
    :header-rows: 1
@@ -342,6 +343,21 @@ started. Case 33 comes from a review of the half-cycle frame clock and its skew 
        with lost markers; ``frame-overtake-old`` (outside CI) reaching 8.80 cycles on the
        old rule; test-link release margin at 5.82 cycles; test-top
        ``top_review_skew_overtake``
+   * - 34
+     - Start with one two-faced channel at 512 cycles a frame. The faulty channel gives
+       channel a the second remote offset within 2 cycles, so a leaves coarse mode and
+       locks while b and c are still a few cycles away. It then denies b and c their
+       second close offset, so they stay in coarse mode next to each other, and the gap
+       closes only at the locked rule's one cycle a frame. The start took up to 8.70
+       frames after the last reset release, against 8.
+     - major
+     - A channel locks only after three settled rounds in a row, which gives a far third
+       channel time to halve its distance. A running sender's offset is kept for a frame
+       in the coarse rounds. A locked channel whose cluster is not running and which reads
+       two codes beyond 6 cycles leaves locked mode for the rest of the frame and moves
+       its edge by 5 cycles, which the locked bounds never allow after the start.
+     - ``frame-start-sweep`` (outside CI); test-frame start cases, the former known
+       failures included; formal-frame locked proofs unchanged
 
 During a rebuild one channel is erased, so a further arbitrary fault is detected but
 cannot always be masked. This is outside the single-fault hypothesis, and the design

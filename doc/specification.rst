@@ -1088,10 +1088,10 @@ rebuilt, a further fault is detected (erasure mode) but cannot always be masked.
 Frame skew bound
 ----------------
 
-Frame edges of fault-free channels must stay within 4 cycles of each other with the wide
-dead band, at every link phase, and within 3 cycles with the narrow dead band on links
-whose phase lies in its set below. The locked rule that holds them there works on arrival
-codes in half cycles.
+Frame edges of fault-free channels must stay within 3 cycles of each other with
+oscillators spread ±100 ppm and one channel sending two-faced markers. The locked rule
+that holds them together works on arrival codes in half cycles, and the bound it reaches
+depends on the dead band in use, as the results below show.
 
 * Each link samples the marker toggle on both core clock edges. The first sampling edge at
   or after the toggle gives the code, so a remote edge ``t`` cycles after the local one
@@ -1193,6 +1193,28 @@ of each link and has the following results at 4,096 cycles a frame.
 At 512 cycles a frame the wide band is proved for 4 cycles at phases up to 31/64, and the
 narrow band for 3 cycles with a silent channel at every phase and with a two-faced one up
 to 47/64.
+
+Against the 3-cycle requirement these results give the following, without lost markers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - band
+     - proved bound
+     - 3 cycles holds
+   * - wide (reset value)
+     - 4 cycles at phases 0 to 31/64, with a silent or two-faced channel
+     - at no phase set. The model holds 3.92 cycles at phases up to 31/64 and fails 3.83,
+       and at 512 cycles a frame it fails 3 cycles
+   * - narrow
+     - 3 cycles
+     - with a silent channel at every phase, and with a two-faced channel at phases 0 to
+       6/64 (0 to 47/64 at 512 cycles a frame)
+
+The wide band therefore misses the 3-cycle requirement. The narrow band meets it only on
+links whose phase lies in its set, and with a two-faced channel beyond that set it has no
+bound. With a lost fault-free marker neither band meets it for the frames given in the
+table above.
 
 The release point D = 23 covers the largest of these bounds, 5 cycles after a lost marker
 with the wide band, plus the drift of one frame, 5.82 cycles in all. The link's release

@@ -163,12 +163,23 @@ A fault-free channel goes through listen, announce, coarse and locked.
   middle of each sub-frame the channel takes the four values own (0) and the three latest
   remote offsets, a missing one counting as own, and moves its frame by the midpoint of
   the two middle values, rounded down. Stored offsets move with the jump, so the next
-  round is not short of values. An offset not refreshed for a whole round is dropped.
+  round is not short of values. An offset not refreshed for a whole round is dropped. An
+  offset from a running sender is kept for a frame instead, because that sender sends one
+  marker a frame and no beacons.
 * **Leaving coarse mode.** A round settles when both middle values are within ±2 cycles
-  and two remote offsets are themselves within ±2 cycles. After 16 rounds the channel
-  stops anyway. It locks at its next frame edge.
+  and two remote offsets are themselves within ±2 cycles. The channel locks at the frame
+  edge after three settled rounds in a row, or after 16 rounds in all.
+* **Catch-up.** A locked channel whose cluster is not running and which reads two codes of
+  +13 or more at its decision (a fault-free neighbour more than 6 cycles later) leaves
+  locked mode at position 160, moves its position back by 4 cycles and locks again at the
+  edge that ends the frame. Two codes of -13 or less move it forward by 4 cycles in the same
+  way. Together with the slack of that decision the edge moves by 5 cycles, which is less
+  than the distance the codes show, so the channel stays between the fault-free edges.
+  The catch-up leaves locked mode because slots must run in order while a channel is
+  locked.
 
-The locked rule then holds the edges together.
+The locked rule then holds the edges together. A catch-up never fires once the edges are
+within the bounds under `Proofs`_, because a fault-free code is then at most +12.
 
 Late join
 ---------
@@ -217,10 +228,21 @@ from D alone, and because the offsets are seen on a circle. We remove both cause
   channel.
 * The exit test needs two remote edges within ±2 cycles, so at least one of them is a
   fault-free channel and the own value counted for a missing channel never ends coarse
-  mode. D can still end it for a channel that agrees with one fault-free neighbour while
-  the third is further away. That third channel then sees two agreeing values and follows
-  them in its next rounds. D cannot hold coarse mode open once the fault-free channels
-  are within 2 cycles of each other.
+  mode. Once the fault-free channels are within 2 cycles of each other, every round
+  settles at every fault-free channel whatever D shows, because three of the four values
+  then lie within ±2 cycles. D can therefore neither hold coarse mode open nor, as in the
+  former design, leave two fault-free channels in coarse mode next to each other while the
+  third has locked a few cycles away.
+* D can still end coarse mode early for a channel X that agrees with one fault-free
+  neighbour Y while the third, Z, is further away. It must then do so in three rounds in a
+  row, and in each of them Z sees X and Y within 2 cycles of each other, so its own middle
+  values lie between its own value and theirs and it halves its distance to them. A Z
+  more than 8 cycles away when X locks is therefore one that started far from the others.
+* A channel that locked early and reads the other two more than 6 cycles away catches up
+  by 5 cycles in one frame instead of one cycle a frame, and the others, which keep its
+  offset for a frame, follow it in their rounds. Once two fault-free channels are locked
+  within 3 cycles, a third that is still in coarse mode follows them by late join at the
+  next pair of markers.
 * Fault-free channels start at frame 0 within a small part of a frame, and the coarse
   rounds move frame number and position together, so they end with the same frame
   number.
@@ -231,11 +253,35 @@ channel to start while the others were still in reset, that channel has support 
 and it either follows the later pair or drops its frame after 4 frames and starts again
 with them.
 
-After the last reset release the budget is one listen frame, the start (within a beacon
-period and 2L), about six coarse rounds from a 45-cycle spread and one frame edge to
-lock. A coarse round is half a frame at 512 cycles a frame and a sixteenth of one at
-4,096, so the short frame is the harder case. The measured times are given under
-`Verification`_.
+The start time is a written bound, not a proof, and ``make frame-start-sweep`` is its
+check. A coarse round is half a frame at 512 cycles a frame and a sixteenth of one at
+4,096, so we count at 512. From the last reset release R the phases take at most:
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - frames at 512 cycles
+   * - listen, or hearing two fresh remotes
+     - 1
+   * - announce and start, a beacon period and 2L
+     - 0.6
+   * - rounds until the fault-free edges are within 2 cycles, from a spread of ``w``
+       cycles, the spread halving each round with up to a cycle of rounding
+     - ``ceil(log2 w) / 2``
+   * - three settled rounds
+     - 1.5
+   * - the frame edge at which the channel locks
+     - 1
+
+With every fault-free channel out of reset at the first start, ``w`` is the start spread of
+about 45 cycles and the total is 7.1 frames. The bound does not close the case in which D
+helps one fault-free channel start alone and the other two start up to a frame later.
+There ``w`` is up to a frame, which takes 4.5 frames of rounds, and the early channel may
+have locked with D's help and need a catch-up frame. The phases then add up to 9.6 frames,
+and
+the 8-frame figure rests on the sweep only, which measured that case at up to 7.22 frames
+(seed 381).
 
 Cluster release
 ---------------
@@ -276,6 +322,12 @@ Constants
      - ±2 cycles
    * - coarse rounds, at most
      - 16
+   * - settled rounds in a row before locking
+     - 3
+   * - catch-up codes
+     - two codes of +13 or more, or of -13 or less, in half cycles
+   * - catch-up step and position
+     - 4 cycles besides the slack, at position 160
    * - join agreement
      - 3 cycles
    * - frames without support before listening again
@@ -652,7 +704,9 @@ From that edge on, the proof shows the following at 512 and at 4,096 cycles a fr
   a frame number one more than at the last edge, and it sends slack flits exactly in the
   slack cycles.
 
-It is an 8-step induction (smtbmc with yices), so it holds at any depth. Each task takes
+The catch-up of the start never fires in this environment, because links 0 and 1 read
+at most +12 half cycles, and an invariant states that none is pending. It is an 8-step
+induction (smtbmc with yices), so it holds at any depth. Each task takes
 a few seconds. A set of invariants ties the design's position, slack and measurements to the
 reference and makes the properties inductive. ``ldr_frame_rtl_fv_tb`` runs the same
 harness in Verilator through a join, a lock and 400 locked frames, to show that the
@@ -702,7 +756,8 @@ or is a property of the clocks and links stated in the specification.
    * - remote edges within 5 cycles (locked proof)
      - skew model, for the frame before
    * - every fault-free channel locked with its edges within the bound of its band
-     - not proved, see the start argument above
+     - not proved, a written bound and ``make frame-start-sweep``, see `Why the start
+       works`_
    * - at most one lost fault-free marker in 9 or 65 frames
      - link error rate, a property of the line
 
@@ -720,11 +775,10 @@ Not covered:
   and the falling-edge stages are argued, not proved.
 * The skew model rounds edge positions to its step and moves all channels one frame at a
   time.
-* The start argument above is not proved formally, and the 8-frame start is missed in rare
-  runs with a two-faced channel. One channel locks early with the faulty channel's help,
-  while the other two stay in coarse mode a few cycles away because the faulty channel
-  denies them the second remote offset within 2 cycles. The gap then closes at one cycle a
-  frame. The known failures in the table above are two such runs.
+* The start time is a written bound checked by simulation, not a proof. The bound closes
+  at 7.1 frames when every fault-free channel is out of reset at the first start. A
+  channel that starts alone with the faulty channel's help, a frame ahead of the other two,
+  is covered by the sweep only.
 * With a lost marker the spread exceeds the target of the band (5 cycles wide, 4 narrow)
   for up to 8 or 64 frames. The lost-marker bounds are composed by hand from three lemmas,
   and the locked proof has both fault-free links deliver in every frame, so the frame with
