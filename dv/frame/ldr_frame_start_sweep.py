@@ -50,41 +50,51 @@ def main():
     parser.add_argument("--edges", default="rounded,exact")
     options = parser.parse_args()
 
+    # Seeds run in the outer loop, so that an interrupted sweep has covered every case alike.
     cases = [(band, scenario, edges, seed)
+             for seed in range(options.first, options.first + options.seeds)
              for band in options.bands.split(",")
              for scenario in options.scenarios.split(",")
-             for edges in options.edges.split(",")
-             for seed in range(options.first, options.first + options.seeds)]
-    with ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        results = list(pool.map(lambda case: run(options.binary, options.frames, *case), cases))
-
-    bad = 0
+             for edges in options.edges.split(",")]
     groups = {}
-    for band, scenario, edges, seed, sync, join, failure in results:
-        group = groups.setdefault((band, scenario, edges), {"sync": (-1.0, 0), "join": (-1.0, 0),
-                                                             "runs": 0, "failed": 0})
-        group["runs"] += 1
-        if sync is not None and sync > group["sync"][0]:
-            group["sync"] = (sync, seed)
-        if join is not None and join > group["join"][0]:
-            group["join"] = (join, seed)
-        if failure or sync is None or sync > LIMIT:
-            group["failed"] += 1
-            bad += 1
-            print(f"FAIL {scenario}:{band}:{seed}:{edges}: {failure or 'no start'}")
+    bad = 0
+    done = 0
+    with ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for band, scenario, edges, seed, sync, join, failure in pool.map(
+                lambda case: run(options.binary, options.frames, *case), cases):
+            group = groups.setdefault((band, scenario, edges), {
+                "sync": (-1.0, 0), "join": (-1.0, 0), "runs": 0, "failed": 0})
+            group["runs"] += 1
+            if sync is not None and sync > group["sync"][0]:
+                group["sync"] = (sync, seed)
+            if join is not None and join > group["join"][0]:
+                group["join"] = (join, seed)
+            if failure or sync is None or sync > LIMIT:
+                group["failed"] += 1
+                bad += 1
+                print(f"FAIL {scenario}:{band}:{seed}:{edges}: {failure or 'no start'}",
+                      flush=True)
+            done += 1
+            if done % (len(groups) * 100) == 0:
+                summary(groups, f"after {done} runs")
 
-    for (band, scenario, edges), group in groups.items():
+    summary(groups, "final")
+    if bad:
+        print(f"FAIL frame-start-sweep: {bad} of {len(cases)} runs")
+        return 1
+    print(f"PASS frame-start-sweep: {len(cases)} runs, every start within {LIMIT:.0f} frames")
+    return 0
+
+
+def summary(groups, title):
+    print(title, flush=True)
+    for (band, scenario, edges), group in sorted(groups.items()):
         line = (f"{scenario:18} {band:6} {edges:7} runs {group['runs']:5} failed "
                 f"{group['failed']:4} worst start {group['sync'][0]:.2f} frames (seed "
                 f"{group['sync'][1]})")
         if group["join"][0] >= 0:
             line += f", worst join {group['join'][0]:.2f} frames (seed {group['join'][1]})"
-        print(line)
-    if bad:
-        print(f"FAIL frame-start-sweep: {bad} of {len(results)} runs")
-        return 1
-    print(f"PASS frame-start-sweep: {len(results)} runs, every start within {LIMIT:.0f} frames")
-    return 0
+        print(line, flush=True)
 
 
 if __name__ == "__main__":
