@@ -15,7 +15,8 @@ FRAME_CASES_4096 := circle:21 twofaced:22
 # edges. These are the worst seeds of frame-start-sweep and the runs that missed 8 frames
 # before the settled-round streak.
 FRAME_START_CASES := latejoin_twofaced:wide:413:exact latejoin_twofaced:narrow:410:exact \
-                     twofaced:wide:13:exact
+                     twofaced:wide:13:exact twofaced:wide:7:exact twofaced:narrow:73:rounded \
+                     silent:wide:31:rounded
 # Known failures of the start, scenario:band:seed with exact link model edges. Such a run prints
 # KNOWN FAIL when the start time is its only failure, and a listed case that passes fails the
 # target.
@@ -219,8 +220,8 @@ test-frame: $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb \
 # Start time over 2,000 seeds for each band, scenario and kind of link model edge, at 512 cycles
 # a frame, where a coarse round is half a frame. Odd seeds draw the rates from ±100 ppm and even
 # seeds take the 16 sign combinations in turn. Any run that fails or starts later than 8 frames
-# after the last reset release fails the target. About 35 minutes on 2 cores, so it is kept out
-# of CI.
+# after the last reset release fails the target. A run takes about 0.18 s of CPU, so the target
+# needs some 36 minutes on 2 free cores, and it is kept out of CI.
 FRAME_START_SEEDS := 2000
 FRAME_START_SCENARIOS := twofaced,silent,latejoin_twofaced
 
