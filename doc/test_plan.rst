@@ -499,22 +499,68 @@ half-cycle edges at multiples of half the period rounded down to whole femtoseco
 ``+exact`` plusarg takes the clock process's own edges instead, which moves a handful of
 deliveries a run by a few picoseconds.
 
-We ran seeds 1 to 500 in each band by hand on the ``test-frame`` build. The median start
-took about 3.3 frames, and 10 to 14 runs a band and model took 7 frames or more. The
-rounded edges gave 8.22, 8.44 and 8.70 frames (seeds 381, 410 and 413) and the exact edges
-the same seeds and 8.36 (seed 13). In each slow run one channel locks early with the
-two-faced channel's help, the other two stay in coarse mode a few cycles away because the
-faulty channel denies them the second remote offset within 2 cycles, and the gap then closes
-at one cycle a frame. The late join itself took 1.50 frames in every run that reached it,
-because the joiner is always released 1.5 frames after an edge.
+``make frame-start-sweep`` runs seeds 1 to 2,000 of the ``twofaced``, ``silent`` and
+``latejoin_twofaced`` scenarios in each band with both kinds of edges, 24,000 runs at 512
+cycles a frame, where a coarse round is half a frame. Odd seeds draw each rate from ±100
+ppm and even seeds take the 16 sign combinations of ±100 ppm in turn (``+signs``). A run
+goes on for 12 frames after the start, so that the spread and the cluster release are
+checked as well. The target fails if any run fails or starts later than 8 frames after the
+last release, and prints the worst start of each case with its seed. It is kept out of CI,
+because a run takes about 0.18 s of CPU and the target needs some 36 minutes of 2 free
+cores.
 
-``test-frame`` runs ``latejoin_twofaced`` with seed 13 in both bands on the rounded edges.
-That seed is one of the exact-edge misses above, so it passes only there. The target also
-runs seeds 413 (wide band, 8.69 frames) and 410 (narrow, 8.44) with ``+exact`` as known
-failures, listed in ``FRAME_START_KNOWN``. A failing check ends the run, so these two runs
-stop at the start and never check the spread, the late join or the cluster release that
-follow it. Such a run prints ``KNOWN FAIL`` only when the start time is its failure, and a
-listed case that passes fails the target.
+We ran the target once on this design on a loaded machine and stopped it after seeds 1 to
+300 of every case (3,600 runs), so the full 2,000 seeds have not been run. No run
+failed. The worst start of each case, in frames after the last release, was as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - scenario
+     - band
+     - rounded edges
+     - exact edges
+   * - ``twofaced``
+     - wide
+     - 7.23 (seed 179)
+     - 7.23 (seed 179)
+   * - ``twofaced``
+     - narrow
+     - 7.85 (seed 129)
+     - 7.23 (seed 179)
+   * - ``silent``
+     - wide
+     - 5.04 (seed 31)
+     - 5.04 (seed 31)
+   * - ``silent``
+     - narrow
+     - 5.04 (seed 31)
+     - 5.04 (seed 31)
+   * - ``latejoin_twofaced``
+     - wide
+     - 7.23 (seed 179)
+     - 7.23 (seed 179)
+   * - ``latejoin_twofaced``
+     - narrow
+     - 7.85 (seed 129)
+     - 7.23 (seed 179)
+
+The twofaced and ``latejoin_twofaced`` runs of a seed share their start, since the late
+joiner is held in reset only after it. The late join took 1.50 frames in every run that
+reached it, because the joiner is always released 1.5 frames after an edge.
+
+Before the present handover, seeds 1 to 500 took up to 8.70 frames. One channel locked
+early with the two-faced channel's help, the other two stayed in coarse mode a few cycles
+away because the faulty channel denied them the second remote offset within 2 cycles, and
+the gap closed at one cycle a frame. The misses were seeds 381, 410 and 413 with rounded
+edges and the same seeds and 13 with exact edges. ``test-frame`` runs seeds 413 (wide band)
+and 410 (narrow) of ``latejoin_twofaced`` and seed 13 of ``twofaced`` with exact edges as
+``FRAME_START_CASES``. The worst seeds of the sweep, 179 (exact edges, 7.23 frames) and 129 (narrow band, rounded edges, 7.85) of
+``twofaced`` and 31 of ``silent`` (5.04), are there as well, and seed 381 of ``twofaced``
+(7.22 frames), in which one channel starts alone a frame ahead of the other two. The former
+misses now start 4.70, 5.43 and 6.36 frames after the last release.
+``FRAME_START_KNOWN`` is empty. A case listed there prints ``KNOWN FAIL`` when the start
+time is its only failure, and a listed case that passes fails the target.
 
 Frame clock under an overtaking attack
 --------------------------------------

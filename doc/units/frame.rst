@@ -280,8 +280,8 @@ helps one fault-free channel start alone and the other two start up to a frame l
 There ``w`` is up to a frame, which takes 4.5 frames of rounds, and the early channel may
 have locked with D's help and need a catch-up frame. The phases then add up to 9.6 frames,
 and
-the 8-frame figure rests on the sweep only, which measured that case at up to 7.22 frames
-(seed 381).
+the 8-frame figure rests on the sweep only. Seed 381, which starts this way, took 7.22
+frames.
 
 Cluster release
 ---------------
@@ -371,19 +371,28 @@ recomputes the median rule every frame.
    * - random phases, ppm and reset releases: fault-free (4 seeds), one silent (2),
        one two-faced (2), spreading attack, circle case, skewed channel, each in both bands
      - 512
-     - synchronized at most 5.2 frames after the last release, spread at most 1.66 cycles
-       narrow and 1.99 wide
+     - synchronized at most 6.21 frames after the last release, spread at most 1.75 cycles
+       narrow and 2.21 wide
    * - late join, fault-free (seed 12) and with one two-faced channel (seed 13), both
        bands, rounded edges
      - 512
-     - synchronized at most 7.4 frames after the last release, rejoined 1.5 frames after
-       its reset release. With ``+exact`` seed 13 took 8.36 frames in the seed sweep of
-       :doc:`../test_plan`
-   * - late join with one two-faced channel and ``+exact``, seed 413 in the wide band and
-       410 in the narrow band, known failures (``FRAME_START_KNOWN``)
+     - synchronized at most 6.36 frames after the last release, rejoined 1.50 frames after
+       its reset release
+   * - start cases (``FRAME_START_CASES``) with exact edges: late join with one two-faced
+       channel, seed 413 wide and 410 narrow, and seed 13 two-faced, the former misses of
+       8.69, 8.44 and 8.36 frames, the sweep's worst seeds 179 (exact, wide) and 129
+       (rounded, narrow) with a two-faced channel and 31 with a silent one, and seed 381
+       two-faced
      - 512
-     - synchronized 8.69 and 8.44 frames after the last release. The run stops at this
-       failure, so the spread, the late join and the cluster release are not checked
+     - synchronized 4.70, 5.43 and 6.36 frames after the last release, 7.23, 7.85 and
+       5.04 frames for the sweep's worst seeds and 7.22 for seed 381
+   * - start sweep (``make frame-start-sweep``, outside CI): two-faced, silent and late join
+       with a two-faced channel, seeds 1 to 2,000 each, both bands, rounded and exact
+       edges, rates at random or at the 16 sign combinations of ±100 ppm
+     - 512
+     - stopped after seeds 1 to 300 of every case, 3,600 runs without a failure. Worst
+       start 7.85 frames with a two-faced channel and 5.04 with a silent one, late join
+       1.50 frames
    * - circle case and two-faced, random, both bands
      - 4,096
      - synchronized within 2.0 frames, spread at most 2.13 cycles narrow and 2.96 wide

@@ -15,7 +15,7 @@ FRAME_CASES_4096 := circle:21 twofaced:22
 # edges. These are the worst seeds of frame-start-sweep and the runs that missed 8 frames
 # before the settled-round streak.
 FRAME_START_CASES := latejoin_twofaced:wide:413:exact latejoin_twofaced:narrow:410:exact \
-                     twofaced:wide:13:exact twofaced:wide:7:exact twofaced:narrow:73:rounded \
+                     twofaced:wide:13:exact twofaced:wide:179:exact twofaced:narrow:129:rounded \
                      silent:wide:31:rounded twofaced:wide:381:rounded
 # Known failures of the start, scenario:band:seed with exact link model edges. Such a run prints
 # KNOWN FAIL when the start time is its only failure, and a listed case that passes fails the
