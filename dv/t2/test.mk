@@ -1,0 +1,47 @@
+# Tier-2 unit testbench: four channels at 512-cycle frames, each with its own controller model.
+T2_TB_BUILD := $(BUILD)/t2
+T2_TB_IFS := $(filter-out -f rtl/ldr_units.f rtl/ldr_top.sv,$(shell cat rtl/ldr.f))
+T2_TB_RTL := $(T2_TB_IFS) $(if $(wildcard rtl/ldr_t2.f),-f rtl/ldr_t2.f,rtl/ldr_t2.sv) \
+  $(wildcard rtl/chk/ldr_t2_chk.sv)
+T2_TB_SRC := dv/common/ldr_tb_lpddr5_pkg.sv dv/common/ldr_tb_lpddr5.sv dv/t2/ldr_t2_model_pkg.sv \
+  dv/t2/tb_t2.sv
+T2_TB_DEPS := rtl/ldr_pkg.sv rtl/ldr_t2_pkg.sv $(wildcard rtl/ldr_*_if.sv rtl/ldr_t2*.sv rtl/ldr_t2.f \
+  rtl/chk/ldr_t2_chk.sv) $(T2_TB_SRC)
+T2_TB_VFLAGS := --binary --timing --assert -j $(VJOBS) -O2 $(VCOV) --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_t2
+T2_TB_RUN := +verilator+rand+reset+2
+
+# test case:seed, all at T2FetchSlots 256, PwbLeaveSlots 304 and a 240-cycle controller
+T2_TB_CASES := fill:1 leave_time:2 snoop:3 fault_late:4 fault_corrupt:5 fault_lost_write:6 \
+  fault_error:7 fault_stall:8 fault_slow_fill:9 pwb_full:10 wb_drop:11 restart:12 core_reset:13 \
+  random:21 random:22 random:23
+# Known failures, case:seed, each with its reason in the test plan. A listed case that passes
+# fails the target.
+T2_TB_KNOWN :=
+
+TESTS += test-t2
+LINT += lint-t2-tb
+
+.PHONY: test-t2 lint-t2-tb
+
+$(T2_TB_BUILD)/Vtb_t2: $(T2_TB_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(T2_TB_VFLAGS) --Mdir $(@D) $(T2_TB_RTL) $(T2_TB_SRC) \
+	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+test-t2: $(T2_TB_BUILD)/Vtb_t2
+	@bad=0; for c in $(T2_TB_CASES); do \
+	  name=$${c%%:*}; s=$${c##*:}; log=$(T2_TB_BUILD)/$${name}_$$s.log; \
+	  $(T2_TB_BUILD)/Vtb_t2 +test=$$name +seed=$$s +verilator+seed+$$s $(T2_TB_RUN) \
+	    $(call COV_FILE,$(T2_TB_BUILD)/$${name}_$$s.dat) > $$log 2>&1; \
+	  known=0; for k in $(T2_TB_KNOWN); do [ "$$k" = "$$c" ] && known=1; done; \
+	  if grep -q '^PASS' $$log; then \
+	    if [ $$known = 1 ]; then echo "UNEXPECTED PASS $$name seed $$s: listed in T2_TB_KNOWN"; bad=1; \
+	    else grep -h '^PASS' $$log; fi; \
+	  elif [ $$known = 1 ]; then echo "KNOWN FAIL $$name seed $$s"; \
+	  else grep -h '^ERROR\|^FAIL' $$log | head -8; echo "FAIL $$name seed $$s"; bad=1; fi; \
+	  grep -h '^COVER' $$log; \
+	done; [ $$bad = 0 ]
+
+lint-t2-tb:
+	$(VLINT) --top-module tb_t2 $(T2_TB_RTL) $(T2_TB_SRC)
