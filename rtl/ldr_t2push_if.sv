@@ -8,8 +8,29 @@ interface ldr_t2push_if;
   t2_word_addr_t              addr;
   logic          [ShareW-1:0] share;
   logic                       writeback;  // scrub or rebuild write-back, dropped if stale
-  logic          [StampW-1:0] stamp;  // lookup stamp of the read behind a write-back
+  logic          [T2StampW-1:0] stamp;  // lookup stamp of the read behind a write-back
+  logic                         rebuild;  // write-back of a rebuild word, else of a scrub block
+  logic                         skip;  // scrub block word not written back, sent with strobes low
 
-  modport src(output valid, input ready, output addr, output share, output writeback, output stamp);
-  modport t2(input valid, output ready, input addr, input share, input writeback, input stamp);
+  modport src(
+      output valid,
+      input ready,
+      output addr,
+      output share,
+      output writeback,
+      output stamp,
+      output rebuild,
+      output skip
+  );
+
+  modport t2(
+      input valid,
+      output ready,
+      input addr,
+      input share,
+      input writeback,
+      input stamp,
+      input rebuild,
+      input skip
+  );
 endinterface

@@ -11,10 +11,10 @@ interface ldr_t2slot_if;
   logic          [T2BeatW-1:0] last_beat;  // beats minus one, zero for an RMW read
 
   // room, from the landing buffer
-  logic                        proc_room;  // a processor entry is free in the next slot
+  logic                        proc_room;  // an entry is free in the next slot, after this slot's accept
 
   // launch, from the slot map
-  logic                        tx_beat;  // the current transmit slot carries a tier-2 beat
+  logic                        tx_beat;  // transmit slot slot+ReqToTx carries a processor tier-2 beat
   logic          [ GroupW-1:0] tx_group;
 
   modport arb(

@@ -9,3 +9,4 @@
 -f rtl/ldr_fault.f
 -f rtl/ldr_scrub.f
 -f rtl/ldr_regs.f
+-f rtl/ldr_t2.f
