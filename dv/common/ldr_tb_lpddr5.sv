@@ -65,6 +65,10 @@ module ldr_tb_lpddr5
   localparam int unsigned Words = 2 ** WordsLog2;
   localparam longint unsigned RegionEnd = Base + 4 * longint'(Words);
   localparam int UrgentSlack = RefreshCycles + 20;
+  // Requests queued behind a held AR or AW wait a few cycles more, so every deadline is
+  // kept this far ahead of the stated worst case.
+  localparam int ReadyMargin = 16;
+  localparam int ReadyLowMax = 2;
   localparam int StallCycles = 2 * WorstCycles + 64;
   localparam int SlowAwGap = 200;
 
@@ -124,6 +128,10 @@ module ldr_tb_lpddr5
   bit stray_b_out;
   bit was_reset;
   int unsigned rng;
+  int ar_low;
+  int aw_low;
+  int w_low;
+  bit trace;
 
   // previous-cycle manager outputs, for the stability checks
   logic prev_aw_wait;
@@ -321,10 +329,20 @@ module ldr_tb_lpddr5
       if (rvalid_o && rready_i) begin
         if (stray_r_out) begin
           stray_r_out = 1'b0;
+        end else if (cur_index >= reads.size()) begin
+          fail($sformatf("R beat %0d of no read, %0d reads, id %0d", cur_index, reads.size(), rid_o));
         end else begin
           reads[cur_index].done++;
           if (reads[cur_index].done == reads[cur_index].beats) begin
-            if (now > reads[cur_index].deadline) n_late_reads++;
+            if (now > reads[cur_index].deadline && !reads[cur_index].late && fault_q == CtrlFaultNone) begin
+              fail($sformatf("fault-free read of ID %0d done %0d cycles after its AR", reads[cur_index].id,
+                             now - reads[cur_index].present));
+            end
+            if (trace) begin
+              $display("TRACE lpddr5 %0d: read ID %0d word %0d x%0d presented %0d done %0d", Instance,
+                       reads[cur_index].id, reads[cur_index].word, reads[cur_index].beats,
+                       reads[cur_index].present, now);
+            end
             reads.delete(cur_index);
             cur_valid = 1'b0;
           end
@@ -336,6 +354,9 @@ module ldr_tb_lpddr5
         end else begin
           commit(0);
           if (now > writes[0].deadline) n_late_b++;
+          if (now > writes[0].deadline && fault_q == CtrlFaultNone) begin
+            fail($sformatf("fault-free B done %0d cycles after its AW", now - writes[0].present));
+          end
           writes.delete(0);
         end
       end
@@ -357,7 +378,7 @@ module ldr_tb_lpddr5
         r.beats = int'(arlen_i[3:0]) + 1;
         r.done = 0;
         r.present = ar_present;
-        r.deadline = ar_present + WorstCycles;
+        r.deadline = ar_present + WorstCycles - ReadyMargin;
         r.start = now + rand_range(WorstCycles / 2);
         r.late = (fault_q == CtrlFaultLateShare) && chance(fault_percent_i);
         if (r.late) begin
@@ -379,7 +400,7 @@ module ldr_tb_lpddr5
         w.beats = int'(awlen_i[3:0]) + 1;
         w.received = 0;
         w.present = aw_present;
-        w.deadline = aw_present + WorstCycles;
+        w.deadline = aw_present + WorstCycles - ReadyMargin;
         w.b_time = now + w.beats + rand_range(WorstCycles / 2);
         w.commit_time = 0;
         w.committed = 1'b0;
@@ -465,6 +486,7 @@ module ldr_tb_lpddr5
             pick = earliest_read();
           end else if (!chance(IdlePercent)) begin
             int candidates[$];
+            candidates.delete();
             foreach (reads[i]) begin
               if (now >= reads[i].start && first_of_id(i) &&
                   (r_slack > UrgentSlack + 16 || i == earliest_read())) begin
@@ -498,6 +520,10 @@ module ldr_tb_lpddr5
           rdata_o <= data;
           rresp_o <= reads[pick].error ? 2'b10 : 2'b00;
           rlast_o <= reads[pick].done + 1 == reads[pick].beats;
+          if (trace) begin
+            $display("TRACE lpddr5 %0d: beat of index %0d of %0d, ID %0d, %0d of %0d", Instance, pick,
+                     reads.size(), reads[pick].id, reads[pick].done, reads[pick].beats);
+          end
           cur_index = pick;
           cur_valid = 1'b1;
         end else begin
@@ -531,10 +557,13 @@ module ldr_tb_lpddr5
         end
       end
 
-      // ready of the next cycle
-      arready_o <= !stalled && chance(ReadyPercent);
-      wready_o <= !stalled && chance(ReadyPercent + 10);
-      awready_o <= !stalled && chance(ReadyPercent) &&
+      // ready of the next cycle, never low for long
+      ar_low = (arvalid_i && !arready_o) ? ar_low + 1 : 0;
+      aw_low = (awvalid_i && !awready_o) ? aw_low + 1 : 0;
+      w_low = (wvalid_i && !wready_o) ? w_low + 1 : 0;
+      arready_o <= !stalled && (ar_low >= ReadyLowMax || chance(ReadyPercent));
+      wready_o <= !stalled && (w_low >= ReadyLowMax || chance(ReadyPercent + 10));
+      awready_o <= !stalled && (aw_low >= ReadyLowMax || chance(ReadyPercent)) &&
           (fault_q != CtrlFaultSlowWrites || now - last_aw_accept >= SlowAwGap);
     end
   end
@@ -545,6 +574,10 @@ module ldr_tb_lpddr5
     int unsigned seed;
     errors = 0;
     now = 0;
+    ar_low = 0;
+    aw_low = 0;
+    w_low = 0;
+    trace = $test$plusargs("trace");
     rng = 32'h9e3779b9 ^ (Instance * 32'h01000193) ^ 1;
     #0;
     seed = seed_i;

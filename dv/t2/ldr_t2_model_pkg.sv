@@ -18,16 +18,16 @@ package ldr_t2_model_pkg;
   } push_result_e;
 
   typedef struct {
-    longint slot;
+    int slot;
     shares_t shares;
   } push_t;
 
   typedef struct {
     bit writeback;
     int last_word;
-    longint last_slot;
+    int last_slot;
     bit closed;
-    longint close_slot;
+    int close_slot;
   } request_t;
 
   // Where the expected share of a beat came from
@@ -38,8 +38,10 @@ package ldr_t2_model_pkg;
     FromSnoop  // pushed from the lookup to the cut
   } share_origin_e;
 
+  // The package is named for its file, the class for what it models.
+  /* verilator lint_off DECLFILENAME */
   class ldr_t2_model;
-    longint leave_slots;
+    int leave_slots;
     push_t history[][$];
     request_t requests[$];
 
@@ -49,7 +51,7 @@ package ldr_t2_model_pkg;
     int lost[2];  // scrub, rebuild
 
     function new(int word_count, int leave);
-      leave_slots = longint'(leave);
+      leave_slots = int'(leave);
       history = new[word_count];
       reset();
     endfunction
@@ -66,7 +68,7 @@ package ldr_t2_model_pkg;
 
     // BUFFER REQUESTS
     // A request closes with its last push and leaves leave_slots later.
-    function void advance(longint slot);
+    function void advance(int slot);
       for (int i = requests.size() - 1; i >= 0; i--) begin
         if (!requests[i].closed && requests[i].last_slot < slot - 1) begin
           requests[i].closed = 1'b1;
@@ -76,7 +78,7 @@ package ldr_t2_model_pkg;
       end
     endfunction
 
-    function int joins(longint slot, int word, bit writeback);
+    function int joins(int slot, int word, bit writeback);
       foreach (requests[i]) begin
         if (!requests[i].closed && requests[i].writeback == writeback &&
             requests[i].last_slot == slot - 1 && word == requests[i].last_word + 1 &&
@@ -94,13 +96,13 @@ package ldr_t2_model_pkg;
       return n;
     endfunction
 
-    function bit room(longint slot, int word, bit writeback);
+    function bit room(int slot, int word, bit writeback);
       advance(slot);
       if (joins(slot, word, writeback) >= 0) return 1'b1;
       return level(writeback) < (writeback ? PwbReservedRequests : PwbProcRequests);
     endfunction
 
-    function void enter(longint slot, int word, bit writeback);
+    function void enter(int slot, int word, bit writeback);
       int i;
       request_t r;
       i = joins(slot, word, writeback);
@@ -123,12 +125,12 @@ package ldr_t2_model_pkg;
     endfunction
 
     // PUSHES
-    function bit proc_ready(longint slot, int word);
+    function bit proc_ready(int slot, int word);
       return room(slot, word, 1'b0);
     endfunction
 
-    function push_result_e push(longint slot, int word, shares_t shares, push_source_e source,
-                                longint lookup);
+    function push_result_e push(int slot, int word, shares_t shares, push_source_e source,
+                                int lookup);
       push_t p;
       bit writeback;
       writeback = source != SrcProc;
@@ -157,21 +159,21 @@ package ldr_t2_model_pkg;
       return PushTaken;
     endfunction
 
-    function longint newest_slot(int word);
+    function int newest_slot(int word);
       if (history[word].size() == 0) return -1;
       return history[word][$].slot;
     endfunction
 
     // LANDING
     // The share of a beat launched in slot n is the word as the pushes up to n - 3 left it.
-    function shares_t share_at(int word, longint cut);
+    function shares_t share_at(int word, int cut);
       for (int i = history[word].size() - 1; i >= 0; i--) begin
         if (history[word][i].slot <= cut) return history[word][i].shares;
       end
       return '0;
     endfunction
 
-    function share_origin_e origin(int word, longint lookup, longint cut);
+    function share_origin_e origin(int word, int lookup, int cut);
       for (int i = history[word].size() - 1; i >= 0; i--) begin
         if (history[word][i].slot <= cut) begin
           if (history[word][i].slot >= lookup) return FromSnoop;
@@ -183,5 +185,6 @@ package ldr_t2_model_pkg;
     endfunction
 
   endclass
+  /* verilator lint_on DECLFILENAME */
 
 endpackage

@@ -21,7 +21,6 @@ module tb_t2;
   localparam int RefreshCycles = 34;  // one all-bank refresh at the test worst case
   localparam int RefreshPeriod = 1872;
   localparam logic [MgrAddrW-1:0] ShareBase = 32'h0001_0800;
-  localparam int History = 1 << 20;
 
   // CLOCK AND RESETS
   logic clk;
@@ -54,17 +53,20 @@ module tb_t2;
   logic w_valid;
   t2_word_addr_t w_addr;
   shares_t w_shares;
-  logic [NumChannels-1:0][StampW-1:0] w_stamp;
+  logic [NumChannels-1:0][T2StampW-1:0] w_stamp;
+  logic w_rebuild;
+  logic w_skip;
 
   // CHANNEL OUTPUTS
   logic [NumChannels-1:0] proc_room;
-  logic [NumChannels-1:0][StampW-1:0] fetch_stamp;
+  logic [NumChannels-1:0][T2StampW-1:0] fetch_stamp;
   logic [NumChannels-1:0] p_ready;
   logic [NumChannels-1:0] w_ready;
   logic [NumChannels-1:0] land_valid;
   logic [NumChannels-1:0] land_void;
   logic [NumChannels-1:0][ShareW-1:0] land_data;
   logic [NumChannels-1:0] filled;
+  logic [NumChannels-1:0][7:0] fill_progress;
   logic [NumChannels-1:0] ev_late_share;
   logic [NumChannels-1:0] ev_late_data;
   logic [NumChannels-1:0] ev_stray;
@@ -127,6 +129,8 @@ module tb_t2;
     assign proc_push.share = p_shares[c];
     assign proc_push.writeback = 1'b0;
     assign proc_push.stamp = '0;
+    assign proc_push.rebuild = 1'b0;
+    assign proc_push.skip = 1'b0;
     assign p_ready[c] = proc_push.ready;
 
     assign wb_push.valid = w_valid;
@@ -134,6 +138,8 @@ module tb_t2;
     assign wb_push.share = w_shares[c];
     assign wb_push.writeback = 1'b1;
     assign wb_push.stamp = w_stamp[c];
+    assign wb_push.rebuild = w_rebuild;
+    assign wb_push.skip = w_skip;
     assign w_ready[c] = wb_push.ready;
 
     assign land_valid[c] = land.valid;
@@ -141,6 +147,7 @@ module tb_t2;
     assign land_data[c] = land.data;
 
     assign filled[c] = stat.filled;
+    assign fill_progress[c] = stat.fill_progress;
     assign ev_late_share[c] = stat.late_share;
     assign ev_late_data[c] = stat.late_data;
     assign ev_stray[c] = stat.stray;
@@ -343,7 +350,7 @@ module tb_t2;
     endcase
   endfunction
 
-  function automatic int ctrl_count(int c, int which);
+  function automatic int ctrl_count(int c, logic [1:0] which);
     int v[4];
     case (c)
       0: v = '{gen_ch[0].u_ctrl.n_reorder, gen_ch[0].u_ctrl.n_refresh, gen_ch[0].u_ctrl.max_reads_seen,
@@ -386,6 +393,16 @@ module tb_t2;
   } event_e;
 
   int events[NumChannels][EvCount];
+  localparam string EventNames[EvCount] = '{
+      "late shares",
+      "late data",
+      "stray responses",
+      "late B",
+      "read errors",
+      "write errors",
+      "refused pushes",
+      "lost write-backs"
+  };
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -414,31 +431,31 @@ module tb_t2;
   int cov_lost_wb;
 
   // SCHEDULE
-  longint slot_count;  // active cycles since the time base started
+  int slot_count;  // active cycles since the time base started
   int frame_base;
 
-  function automatic int position(longint s);
-    return int'((s + longint'(frame_base)) % NumSlots);
+  function automatic int position(int s);
+    return int'((s + int'(frame_base)) % NumSlots);
   endfunction
 
-  function automatic bit is_t2_scrub(longint s);
+  function automatic bit is_t2_scrub(int s);
     int p;
     p = position(s) - BlockSpacing / 2;
     return p >= 0 && (p % (2 * BlockSpacing)) < ScrubBlockSlots &&
         (p / (2 * BlockSpacing)) < T2ScrubBlocks;
   endfunction
 
-  function automatic bit is_t2_scrub_first(longint s);
+  function automatic bit is_t2_scrub_first(int s);
     return is_t2_scrub(s) && ((position(s) - BlockSpacing / 2) % (2 * BlockSpacing)) == 0;
   endfunction
 
-  function automatic bit is_rebuild(longint s);
+  function automatic bit is_rebuild(int s);
     int p;
     p = position(s);
     return rebuild_dense ? (p % 16 == 5) : (p == 120 || p == 330);
   endfunction
 
-  function automatic bit is_proc_slot(longint s);
+  function automatic bit is_proc_slot(int s);
     int p;
     p = position(s);
     if (p == 0) return 1'b0;
@@ -455,11 +472,11 @@ module tb_t2;
     int word;
     int beats;
     int group;
-    longint earliest;
+    int earliest;
   } read_plan_t;
 
   typedef struct {
-    longint earliest;
+    int earliest;
     int word;
     shares_t shares;
   } push_plan_t;
@@ -467,31 +484,28 @@ module tb_t2;
   typedef struct {
     t2_read_kind_e kind;
     int word;
-    longint lookup;
-    logic [NumChannels-1:0][StampW-1:0] stamp;
+    int lookup;
+    logic [NumChannels-1:0][T2StampW-1:0] stamp;
     int group;
   } beat_t;
 
   typedef struct {
-    longint at;
+    int at;
     int word;
     shares_t shares;
-    logic [NumChannels-1:0][StampW-1:0] stamp;
-    longint lookup;
+    logic [NumChannels-1:0][T2StampW-1:0] stamp;
+    int lookup;
     push_source_e source;
   } wb_plan_t;
 
   read_plan_t read_plan[$];
-  longint accepted_at[$];
-  longint last_push_slot;
-  longint last_fetch_slot;
-  int last_fetch_word;
+  int accepted_at[$];
+  int last_push_slot;
   bit rebuild_dense;
   push_plan_t push_plan[$];
-  beat_t beats[longint];
+  beat_t beats[int];
   wb_plan_t wb_plan[$];
-  longint last_placed;  // transmit slot of the last beat placed
-  longint read_hold_until;
+  int last_placed;  // transmit slot of the last beat placed
   bit scrub_on;
   bit rebuild_on;
   int scrub_pointer;
@@ -500,7 +514,7 @@ module tb_t2;
   bit p_pending;
   push_plan_t p_current;
   logic room_last;
-  longint flush_at;  // slot of the next restart, -1 for none
+  int flush_at;  // slot of the next restart, -1 for none
   int reads_accepted;
   int beats_checked;
   int pushes_taken;
@@ -511,12 +525,12 @@ module tb_t2;
     return s;
   endfunction
 
-  function automatic int reference_channel();
-    for (int c = 0; c < NumChannels; c++) if (live[c] && c != faulty) return c;
-    return 0;
+  function automatic logic [ChanW-1:0] reference_channel();
+    for (int c = 0; c < NumChannels; c++) if (live[c] && c != faulty) return ChanW'(c);
+    return '0;
   endfunction
 
-  function automatic bit placeable(longint s);
+  function automatic bit placeable(int s);
     if (!is_proc_slot(s + T2FetchSlots) || beats.exists(s + T2FetchSlots)) return 1'b0;
     if (last_placed >= s + T2FetchSlots) return 1'b0;
     return 1'b1;
@@ -524,9 +538,9 @@ module tb_t2;
 
   // Beats of a processor read, the first at the far slot and the rest at the next free
   // processor slots.
-  task automatic place_read(longint s, read_plan_t r);
+  task automatic place_read(int s, read_plan_t r);
     beat_t b;
-    longint n;
+    int n;
     b.kind = r.kind;
     b.lookup = s + T2ArToLookup;
     b.stamp = '0;
@@ -546,20 +560,22 @@ module tb_t2;
 
   // STIMULUS OF ONE SLOT
   // Decided in the cycle before the slot, from the outputs of the last active cycle.
-  task automatic drive_slot(longint s);
+  task automatic drive_slot(int s);
     s_accept <= 1'b0;
     f_valid <= 1'b0;
     w_valid <= 1'b0;
     s_tx_beat <= 1'b0;
     flush <= (flush_at == s);
 
-    if (beats.exists(s) && (beats[s].kind == T2ReadProc || beats[s].kind == T2ReadRmw)) begin
+    // launches are announced ReqToTx slots ahead
+    if (beats.exists(s + ReqToTx) &&
+        (beats[s+ReqToTx].kind == T2ReadProc || beats[s+ReqToTx].kind == T2ReadRmw)) begin
       s_tx_beat  <= 1'b1;
-      s_tx_group <= GroupW'(beats[s].group);
+      s_tx_group <= GroupW'(beats[s+ReqToTx].group);
     end
 
     // processor or RMW read
-    if (read_plan.size() != 0 && read_plan[0].earliest <= s && s >= read_hold_until &&
+    if (read_plan.size() != 0 && read_plan[0].earliest <= s &&
         room_last && placeable(s) && flush_at != s) begin
       read_plan_t r;
       r = read_plan.pop_front();
@@ -585,8 +601,6 @@ module tb_t2;
         b.group = 0;
         beats[s+T2FetchSlots+i] = b;
       end
-      last_fetch_slot = s;
-      last_fetch_word = scrub_pointer;
       scrub_pointer = (scrub_pointer + ScrubBlockSlots) % Words;
     end else if (rebuild_on && is_rebuild(s + T2FetchSlots)) begin
       beat_t b;
@@ -617,12 +631,14 @@ module tb_t2;
       w_addr   <= t2_word_addr_t'(wb_plan[0].word);
       w_shares <= wb_plan[0].shares;
       w_stamp  <= wb_plan[0].stamp;
+      w_rebuild <= wb_plan[0].source == SrcRebuild;
+      w_skip <= 1'b0;
     end
   endtask
 
   // CHECKS OF ONE SLOT
-  task automatic check_slot(longint s);
-    int ref_c;
+  task automatic check_slot(int s);
+    logic [ChanW-1:0] ref_c;
     ref_c = reference_channel();
 
     // room and push ready agree in every fault-free channel
@@ -728,8 +744,8 @@ module tb_t2;
 
   // RESTART
   // Processor reads with no beat launched are cancelled, and a refused push is withdrawn.
-  task automatic restart_flush(longint s);
-    longint cancel[$];
+  task automatic restart_flush(int s);
+    int cancel[$];
     foreach (beats[n]) begin
       if ((beats[n].kind == T2ReadProc || beats[n].kind == T2ReadRmw) &&
           !launched_read(beats[n].lookup)) begin
@@ -741,9 +757,9 @@ module tb_t2;
     last_placed = s;
   endtask
 
-  longint launched_lookup[$];
+  int launched_lookup[$];
 
-  function automatic bit launched_read(longint lookup);
+  function automatic bit launched_read(int lookup);
     foreach (launched_lookup[i]) if (launched_lookup[i] == lookup) return 1'b1;
     return 1'b0;
   endfunction
@@ -766,7 +782,7 @@ module tb_t2;
   task automatic active_next();
     t_active <= 1'b1;
     t_slot <= SlotW'(position(slot_count));
-    t_frame <= FrameNumW'((slot_count + longint'(frame_base)) / NumSlots);
+    t_frame <= FrameNumW'((slot_count + int'(frame_base)) / NumSlots);
     drive_slot(slot_count);
   endtask
 
@@ -819,12 +835,19 @@ module tb_t2;
   logic [NumChannels-1:0] filled_q;
   int fill_done_cycle[NumChannels];
   int fill_aw_count[NumChannels];
+  logic [NumChannels-1:0][7:0] progress_q;
 
   always @(posedge clk) begin
     for (int c = 0; c < NumChannels; c++) begin
       aw_valid_q[c] <= rst_n[c] && aw_valid[c] && !aw_ready[c];
       filled_q[c] <= rst_n[c] && filled[c];
+      progress_q[c] <= fill_progress[c];
+      if (rst_n[c] && !filled[c] && fill_progress[c] < progress_q[c]) begin
+        fail($sformatf("channel %0d fill pointer went back from %0d to %0d", c, progress_q[c],
+                       fill_progress[c]));
+      end
       if (!rst_n[c]) begin
+        progress_q[c] <= '0;
         fill_last_aw[c] <= -1000;
         fill_aw_count[c] <= 0;
         if (filled[c]) fail($sformatf("channel %0d filled in reset", c));
@@ -855,7 +878,7 @@ module tb_t2;
 
   // SEQUENCE HELPERS
   task automatic wait_slots(int n);
-    longint target;
+    int target;
     target = slot_count + n;
     while (slot_count < target) @(posedge clk);
   endtask
@@ -903,7 +926,7 @@ module tb_t2;
     return int'($urandom_range(set_size - 1));
   endfunction
 
-  task automatic add_read(t2_read_kind_e kind, int word, int count, longint earliest);
+  task automatic add_read(t2_read_kind_e kind, int word, int count, int earliest);
     read_plan_t r;
     r.kind = kind;
     r.word = word;
@@ -913,7 +936,7 @@ module tb_t2;
     read_plan.push_back(r);
   endtask
 
-  task automatic add_push(int word, longint earliest);
+  task automatic add_push(int word, int earliest);
     push_plan_t p;
     p.word = word;
     p.earliest = earliest;
@@ -923,7 +946,7 @@ module tb_t2;
 
   // Random reads and pushes on a hot set of words.
   task automatic random_traffic(int slots, int hot, int read_percent, int push_percent);
-    longint stop;
+    int stop;
     stop = slot_count + slots;
     while (slot_count < stop) begin
       if (read_plan.size() < 2 && $urandom_range(99) < read_percent) begin
@@ -947,7 +970,7 @@ module tb_t2;
   endtask
 
   task automatic drain();
-    longint limit;
+    int limit;
     limit = slot_count + 4000;
     while ((read_plan.size() != 0 || push_plan.size() != 0 || p_pending) && slot_count < limit) begin
       wait_slots(1);
@@ -966,10 +989,8 @@ module tb_t2;
       if (!live[c]) continue;
       if (c != faulty) begin
         for (int e = 0; e < EvRefused; e++) begin
-          event_e kind;
-          kind = event_e'(e);
           if (events[c][e] != 0) begin
-            fail($sformatf("fault-free channel %0d counted %0d %s", c, events[c][e], kind.name()));
+            fail($sformatf("fault-free channel %0d counted %0d %s", c, events[c][e], EventNames[e]));
           end
         end
       end
@@ -1004,7 +1025,7 @@ module tb_t2;
     reset_all();
     fill_and_open();
     for (int offset = -6; offset <= 6; offset += 3) begin
-      longint leave;
+      int leave;
       int word;
       word = 64 + (offset + 6) * 5;
       add_push(word, slot_count + 2);
@@ -1025,7 +1046,7 @@ module tb_t2;
     fill_and_open();
     first_offset = -2;
     while (first_offset <= T2FetchSlots + 2) begin
-      longint start;
+      int start;
       start = slot_count + 8;
       for (int j = 0; j < PwbProcRequests; j++) begin
         int word;
@@ -1107,13 +1128,13 @@ module tb_t2;
     fill_and_open();
     scrub_on = 1'b1;
     for (int round = 0; round < 12; round++) begin
-      longint lookup;
+      int lookup;
       int word;
       while (!is_t2_scrub_first(slot_count + 10 + T2FetchSlots)) wait_slots(1);
       lookup = slot_count + 10 + T2ArToLookup;
       word = scrub_pointer;
       for (int i = 0; i < ScrubBlockSlots; i++) begin
-        longint at;
+        int at;
         if (round < 6) at = lookup + 4 * round + i - 6;
         else at = lookup + T2FetchSlots - T2ArToLookup + DecodeSlots + 4 * (round - 6) + i - 12;
         add_push((word + i) % Words, at);
@@ -1227,7 +1248,6 @@ module tb_t2;
     scrub_pointer = 0;
     rebuild_pointer = 0;
     rebuild_dense = 1'b0;
-    last_fetch_slot = -1;
     last_push_slot = -1;
     wb_extra = 0;
     room_last = 1'b0;
@@ -1272,7 +1292,9 @@ module tb_t2;
   end
 
   initial begin
-    #(2 * 3000000);
+    #(2 * 600000);
+    $display("ERROR %s: time-out with %0d reads and %0d pushes waiting, room %0d, push held %0d (slot %0d)",
+             test_name, read_plan.size(), push_plan.size(), room_last, p_pending, slot_count);
     $display("FAIL %s: time-out", test_name);
     $finish;
   end

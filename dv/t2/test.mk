@@ -1,8 +1,7 @@
 # Tier-2 unit testbench: four channels at 512-cycle frames, each with its own controller model.
 T2_TB_BUILD := $(BUILD)/t2
 T2_TB_IFS := $(filter-out -f rtl/ldr_units.f rtl/ldr_top.sv,$(shell cat rtl/ldr.f))
-T2_TB_RTL := $(T2_TB_IFS) $(if $(wildcard rtl/ldr_t2.f),-f rtl/ldr_t2.f,rtl/ldr_t2.sv) \
-  $(wildcard rtl/chk/ldr_t2_chk.sv)
+T2_TB_RTL := $(T2_TB_IFS) rtl/ldr_sram.sv -f rtl/ldr_t2.f $(wildcard rtl/chk/ldr_t2_chk.sv)
 T2_TB_SRC := dv/common/ldr_tb_lpddr5_pkg.sv dv/common/ldr_tb_lpddr5.sv dv/t2/ldr_t2_model_pkg.sv \
   dv/t2/tb_t2.sv
 T2_TB_DEPS := rtl/ldr_pkg.sv rtl/ldr_t2_pkg.sv $(wildcard rtl/ldr_*_if.sv rtl/ldr_t2*.sv rtl/ldr_t2.f \
