@@ -664,6 +664,10 @@ module tb_t2;
     if (p_valid) begin
       bit ready_model;
       ready_model = model.proc_ready(s, p_current.word);
+      if (trace) begin
+        $display("TRACE slot %0d push word %0d ready %0d model %0d level %0d", s, p_current.word,
+                 p_ready[ref_c], ready_model, model.level(1'b0));
+      end
       if (p_ready[ref_c] != ready_model) begin
         fail($sformatf("push of word %0d ready %0d, model %0d", p_current.word, p_ready[ref_c],
                        ready_model));
@@ -766,6 +770,7 @@ module tb_t2;
 
   // CLOCK PROCESS
   int slack_left;
+  bit trace;
   bit slack_random;
   bit time_run;
 
@@ -799,6 +804,7 @@ module tb_t2;
           if (launched_lookup.size() > 64) void'(launched_lookup.pop_front());
         end
         check_slot(slot_count);
+        if (trace && slot_count % 2000 == 0) $display("TRACE slot %0d cycle %0d", slot_count, cycle);
         if (flush_at == slot_count) begin
           restart_flush(slot_count);
           flush_at = -1;
@@ -842,7 +848,9 @@ module tb_t2;
       aw_valid_q[c] <= rst_n[c] && aw_valid[c] && !aw_ready[c];
       filled_q[c] <= rst_n[c] && filled[c];
       progress_q[c] <= fill_progress[c];
-      if (rst_n[c] && !filled[c] && fill_progress[c] < progress_q[c]) begin
+      // the pointer may wrap to zero after the last fill write
+      if (rst_n[c] && !filled[c] && fill_progress[c] < progress_q[c] &&
+          !(progress_q[c] == 8'hff && fill_progress[c] == '0)) begin
         fail($sformatf("channel %0d fill pointer went back from %0d to %0d", c, progress_q[c],
                        fill_progress[c]));
       end
@@ -1037,6 +1045,7 @@ module tb_t2;
       while (read_plan.size() != 0) wait_slots(1);
     end
     drain();
+    if (cov_forward == 0 || cov_dram == 0) fail("reads did not meet both the buffer and the DRAM");
   endtask
 
   // A push in every slot from before the lookup to after the launch.
@@ -1059,6 +1068,7 @@ module tb_t2;
       first_offset += PwbProcRequests;
     end
     drain();
+    if (cov_snoop == 0) fail("no snooped push");
   endtask
 
   task automatic case_fault(ctrl_fault_e mode, int channel);
@@ -1090,6 +1100,7 @@ module tb_t2;
     fault_mode[channel] = CtrlFaultNone;
     case (mode)
       CtrlFaultLateShare: begin
+        if (cov_void == 0) fail("no void share landed");
         if (events[channel][EvLateShare] == 0) fail("no late share counted");
         if (events[channel][EvLateData] == 0) fail("no late data counted");
       end
@@ -1233,6 +1244,7 @@ module tb_t2;
   // MAIN
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     void'($urandom(seed));
     model = new(Words, PwbLeaveSlots);

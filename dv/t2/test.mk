@@ -7,7 +7,8 @@ T2_TB_SRC := dv/common/ldr_tb_lpddr5_pkg.sv dv/common/ldr_tb_lpddr5.sv dv/t2/ldr
 T2_TB_DEPS := rtl/ldr_pkg.sv rtl/ldr_t2_pkg.sv $(wildcard rtl/ldr_*_if.sv rtl/ldr_t2*.sv rtl/ldr_t2.f \
   rtl/chk/ldr_t2_chk.sv) $(T2_TB_SRC)
 T2_TB_VFLAGS := --binary --timing --assert -j $(VJOBS) -O2 $(VCOV) --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_t2
+  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_t2 \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 T2_TB_RUN := +verilator+rand+reset+2
 
 # test case:seed, all at T2FetchSlots 256, PwbLeaveSlots 304 and a 240-cycle controller
@@ -28,17 +29,19 @@ $(T2_TB_BUILD)/Vtb_t2: $(T2_TB_DEPS)
 	$(VERILATOR) $(T2_TB_VFLAGS) --Mdir $(@D) $(T2_TB_RTL) $(T2_TB_SRC) \
 	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
+# The cases run NPROC at a time, and their results are printed in list order.
 test-t2: $(T2_TB_BUILD)/Vtb_t2
+	@printf '%s\n' $(T2_TB_CASES) | xargs -P $(NPROC) -I{} bash -c 'c={}; n=$${c%%:*}; s=$${c##*:}; \
+	  $(T2_TB_BUILD)/Vtb_t2 +test=$$n +seed=$$s +verilator+seed+$$s $(T2_TB_RUN) \
+	    $(call COV_FILE,$(T2_TB_BUILD)/$${n}_$$s.dat) > $(T2_TB_BUILD)/$${n}_$$s.log 2>&1 || true'
 	@bad=0; for c in $(T2_TB_CASES); do \
 	  name=$${c%%:*}; s=$${c##*:}; log=$(T2_TB_BUILD)/$${name}_$$s.log; \
-	  $(T2_TB_BUILD)/Vtb_t2 +test=$$name +seed=$$s +verilator+seed+$$s $(T2_TB_RUN) \
-	    $(call COV_FILE,$(T2_TB_BUILD)/$${name}_$$s.dat) > $$log 2>&1; \
 	  known=0; for k in $(T2_TB_KNOWN); do [ "$$k" = "$$c" ] && known=1; done; \
 	  if grep -q '^PASS' $$log; then \
 	    if [ $$known = 1 ]; then echo "UNEXPECTED PASS $$name seed $$s: listed in T2_TB_KNOWN"; bad=1; \
 	    else grep -h '^PASS' $$log; fi; \
 	  elif [ $$known = 1 ]; then echo "KNOWN FAIL $$name seed $$s"; \
-	  else grep -h '^ERROR\|^FAIL' $$log | head -8; echo "FAIL $$name seed $$s"; bad=1; fi; \
+	  else grep -h '^ERROR' $$log | head -6; echo "FAIL $$name seed $$s"; bad=1; fi; \
 	  grep -h '^COVER' $$log; \
 	done; [ $$bad = 0 ]
 
