@@ -517,7 +517,8 @@ module ldr_t2_rd
   assign ar_fire = m_axi_arvalid_o & m_axi_arready_i;
   assign r_done = r_fire & r_known & m_axi_rlast_i;
   assign ar_load = (iq_count_q != 0) & ~iq_stale & (~ar_valid_q | ar_fire) &
-      (outstanding_q < ReadCountW'(MgrMaxReads)) & ~out_q[iq_entry][iq_gen];
+      ((outstanding_q + ReadCountW'(ar_valid_q)) < ReadCountW'(MgrMaxReads)) &
+      ~out_q[iq_entry][iq_gen];
   assign iq_pop = (iq_count_q != 0) & (iq_stale | ar_load);
 
   always_ff @(posedge clk_i) begin

@@ -686,8 +686,11 @@ module ldr_t2_wr
         aw_valid_q <= 1'b1;
         aw_addr_q <= T2ShareBase + MgrAddrW'({fill_ptr_q, T2BeatW'(0)}) * MgrAddrW'(ShareBytes);
         aw_len_q <= 8'(MgrBlockWords - 1);
-        fill_ptr_q <= fill_ptr_q + 1'b1;
-        fill_issued_q <= (fill_ptr_q == '1);
+        if (fill_ptr_q == '1) begin
+          fill_issued_q <= 1'b1;
+        end else begin
+          fill_ptr_q <= fill_ptr_q + 1'b1;
+        end
         fill_gap_q <= '0;
         fill_gap_done_q <= 1'b0;
       end
@@ -857,7 +860,7 @@ module ldr_t2_wr
     end
   end
 
-  assign filled_o = filled_q;
+  assign filled_o = filled_q & rst_ni;
   assign fill_progress_o = fill_ptr_q[FillW-1-:8];
 
 endmodule
