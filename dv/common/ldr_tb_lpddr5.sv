@@ -249,7 +249,7 @@ module ldr_tb_lpddr5
   task automatic commit(int i);
     if (writes[i].committed) return;
     writes[i].committed = 1'b1;
-    if (writes[i].lost || writes[i].error) return;
+    if (writes[i].lost) return;
     for (int b = 0; b < writes[i].beats; b++) begin
       for (int j = 0; j < 4; j++) begin
         if (writes[i].strb[b][j]) mem[(writes[i].word+b)%Words][8*j+:8] = writes[i].data[b][8*j+:8];
@@ -456,11 +456,14 @@ module ldr_tb_lpddr5
       end
 
       // writes reach the array in the background
+      // Writes on one ID reach the array in AW order.
       if (!in_refresh && !CommitLate) begin
-        foreach (writes[i]) begin
-          if (writes[i].received == writes[i].beats && writes[i].commit_time != 0 &&
-              now >= writes[i].commit_time)
-            commit(i);
+        for (int i = 0; i < writes.size(); i++) begin
+          if (writes[i].committed) continue;
+          if (writes[i].received != writes[i].beats || writes[i].commit_time == 0 ||
+              now < writes[i].commit_time)
+            break;
+          commit(i);
         end
       end
 

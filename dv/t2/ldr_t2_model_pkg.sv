@@ -67,14 +67,15 @@ package ldr_t2_model_pkg;
     endfunction
 
     // BUFFER REQUESTS
-    // A request closes with its last push and leaves leave_slots later.
+    // A request closes with its last push and leaves leave_slots later, so its room is
+    // taken again from the slot after that.
     function void advance(int slot);
       for (int i = requests.size() - 1; i >= 0; i--) begin
         if (!requests[i].closed && requests[i].last_slot < slot - 1) begin
           requests[i].closed = 1'b1;
           requests[i].close_slot = requests[i].last_slot;
         end
-        if (requests[i].closed && requests[i].close_slot + leave_slots <= slot) requests.delete(i);
+        if (requests[i].closed && requests[i].close_slot + leave_slots < slot) requests.delete(i);
       end
     endfunction
 

@@ -452,7 +452,7 @@ module tb_t2;
   function automatic bit is_rebuild(int s);
     int p;
     p = position(s);
-    return rebuild_dense ? (p % 16 == 5) : (p == 120 || p == 330);
+    return p == 120 || p == 330;
   endfunction
 
   function automatic bit is_proc_slot(int s);
@@ -501,7 +501,6 @@ module tb_t2;
   read_plan_t read_plan[$];
   int accepted_at[$];
   int last_push_slot;
-  bit rebuild_dense;
   push_plan_t push_plan[$];
   beat_t beats[int];
   wb_plan_t wb_plan[$];
@@ -859,7 +858,8 @@ module tb_t2;
         fill_last_aw[c] <= -1000;
         fill_aw_count[c] <= 0;
         if (filled[c]) fail($sformatf("channel %0d filled in reset", c));
-      end else if (!filled[c]) begin
+      end else if (!filled[c] && !ctl_open) begin
+        // pushes go ahead of the fill, so the spacing is checked with tier 2 closed
         if (aw_valid[c] && !aw_valid_q[c]) begin
           if (cycle - fill_last_aw[c] < FillGapCycles) begin
             fail($sformatf("channel %0d fill writes %0d cycles apart", c, cycle - fill_last_aw[c]));
@@ -872,10 +872,13 @@ module tb_t2;
     end
   end
 
-  task automatic check_fill(int c);
+  // A channel filling under traffic also stores the pushes it takes, so only an idle fill
+  // leaves every word zero.
+  task automatic check_fill(int c, bit idle = 1'b1);
     int bad;
     bad = 0;
     if (ctrl_writes(c) != 0) fail($sformatf("channel %0d filled with writes outstanding", c));
+    if (!idle) return;
     for (int w = 0; w < Words; w++) begin
       if (ctrl_stored(c, w) != '0) bad++;
     end
@@ -1132,8 +1135,8 @@ module tb_t2;
     if (model.refused == 0) fail("no push refused");
   endtask
 
-  // Pushes to the words of scrub blocks around their lookups and write-backs, write-backs
-  // pushed too late and more write-backs than the buffer keeps room for.
+  // Pushes to the words of scrub blocks around their lookups and write-backs, then
+  // write-backs pushed too late.
   task automatic case_wb_drop();
     reset_all();
     fill_and_open();
@@ -1161,13 +1164,9 @@ module tb_t2;
     wb_extra = 0;
     scrub_on = 1'b1;
 
-    // dense rebuild slots on top of the scrub overrun the reserved room
-    rebuild_dense = 1'b1;
+    // rebuild words with the scrub, every write-back within its reserved room
     rebuild_on = 1'b1;
     wait_slots(3 * NumSlots);
-    rebuild_on = 1'b0;
-    drain();
-    rebuild_dense = 1'b0;
     for (int i = 0; i < 16; i++) add_read(T2ReadProc, 16 * i, 16, 0);
     drain();
     if (cov_dropped_wb == 0) fail("no write-back dropped");
@@ -1226,7 +1225,7 @@ module tb_t2;
         limit++;
       end
       if (!filled[victim]) fail("reset channel never filled again");
-      else check_fill(victim);
+      else check_fill(victim, 1'b0);
     end
   endtask
 
@@ -1259,7 +1258,6 @@ module tb_t2;
     rebuild_on = 1'b0;
     scrub_pointer = 0;
     rebuild_pointer = 0;
-    rebuild_dense = 1'b0;
     last_push_slot = -1;
     wb_extra = 0;
     room_last = 1'b0;

@@ -6,9 +6,11 @@ T2_TB_SRC := dv/common/ldr_tb_lpddr5_pkg.sv dv/common/ldr_tb_lpddr5.sv dv/t2/ldr
   dv/t2/tb_t2.sv
 T2_TB_DEPS := rtl/ldr_pkg.sv rtl/ldr_t2_pkg.sv $(wildcard rtl/ldr_*_if.sv rtl/ldr_t2*.sv rtl/ldr_t2.f \
   rtl/chk/ldr_t2_chk.sv) $(T2_TB_SRC)
+# The C++ of four units is large and the cases are short, so it is compiled at -O0, which
+# takes about 2 minutes on 2 cores where -Os takes 9.
 T2_TB_VFLAGS := --binary --timing --assert -j $(VJOBS) -O2 $(VCOV) --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_t2 \
-  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 T2_TB_RUN := +verilator+rand+reset+2
 
 # test case:seed, all at T2FetchSlots 256, PwbLeaveSlots 304 and a 240-cycle controller
