@@ -9,3 +9,4 @@ rtl/chk/ldr_fault_chk.sv
 rtl/chk/ldr_scrub_chk.sv
 rtl/chk/ldr_regs_chk.sv
 rtl/chk/ldr_arb_chk.sv
+rtl/chk/ldr_t2_chk.sv

@@ -466,7 +466,10 @@ module ldr_t2_rd
   assign r_closing = l2_read & (l2_q.entry == r_entry) & (l2_q.beat == r_beat);
   assign r_late = closed_q[r_entry][r_beat] | r_closing | (r_beat > last_q[r_entry]);
 
+  logic rq_full_drop;  // an R beat found the queue full, counted as late data
+
   assign rq_push = r_fire & r_current & ~r_error & ~r_late & (rq_count_q < QueueW'(QueueDepth));
+  assign rq_full_drop = r_fire & r_current & ~r_error & ~r_late & ~rq_push;
   assign rq_in = '{entry: r_entry, beat: r_beat, data: m_axi_rdata_i};
 
   assign stray_o = r_fire & ~r_known;

@@ -231,14 +231,13 @@ module ldr_t2_wr
   assign snoop_phys_o[1] = wb_rebuild ? push_phys[SrcRebuild] : push_phys[SrcScrub];
 
   // LEAVE
-  logic [PhysSlots-1:0] leave;
+  logic [PhysSlots-1:0]               leave;
+  logic [PhysSlots-1:0][T2StampW-1:0] close_stamp;
 
   for (genvar x = 0; x < PhysSlots; x++) begin : gen_leave
-    logic [T2StampW-1:0] close_stamp;
-
-    assign close_stamp = open_stamp_q[x] + T2StampW'(last_q[x] - first_q[x]);
+    assign close_stamp[x] = open_stamp_q[x] + T2StampW'(last_q[x] - first_q[x]);
     assign leave[x] = active_i & used_q[x] & closed_q[x] &
-        ((now_i - close_stamp) == T2StampW'(PwbLeaveSlots));
+        ((now_i - close_stamp[x]) == T2StampW'(PwbLeaveSlots));
   end
 
   logic [NumSources-1:0][3:0] left_count;
@@ -440,6 +439,7 @@ module ldr_t2_wr
   bank_write_t [1:0]                 wq_in;
   logic        [1:0]                 wq_drain;  // head written this cycle
   logic        [1:0]                 wq_bypass;  // new push written directly
+  logic        [1:0]                 wq_full_drop;  // a push found its queue full
   logic        [1:0]                 ovr_set_hit;
   logic        [T2BeatW-1:0]         ovr_bank;
 
@@ -526,6 +526,11 @@ module ldr_t2_wr
         wread_pending = 1'b1;
       end
     end
+  end
+
+  for (genvar set = 0; set < 2; set++) begin : gen_full
+    assign wq_full_drop[set] = wq_in_valid[set] & ~wq_bypass[set] & ~wq_drain[set] &
+        (wq_count_q[set] == QueueW'(QueueDepth));
   end
 
   always_ff @(posedge clk_i) begin
