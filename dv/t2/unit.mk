@@ -12,7 +12,7 @@ lint-t2:
 	$(VLINT) --top-module ldr_t2_lint $(T2_SMALL) $(T2_RTL) rtl/chk/ldr_t2_chk.sv \
 	  dv/t2/ldr_t2_lint.sv
 	$(VLINT) --top-module ldr_t2_lint -DLDR_ASAP7 $(T2_RTL) syn/fakeram7_2048x39.sv \
-	  dv/t2/ldr_t2_lint.sv
+	  rtl/chk/ldr_t2_chk.sv dv/t2/ldr_t2_lint.sv
 	$(SLANG) -q --top ldr_t2_lint $(T2_RTL) rtl/chk/ldr_t2_chk.sv dv/t2/ldr_t2_lint.sv
 	$(SLANG) -q --top ldr_t2_lint -G T2WordsLog2=12 -G T2FetchSlots=256 -G PwbLeaveSlots=304 \
 	  $(T2_RTL) rtl/chk/ldr_t2_chk.sv dv/t2/ldr_t2_lint.sv
