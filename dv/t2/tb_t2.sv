@@ -78,6 +78,10 @@ module tb_t2;
   logic [NumChannels-1:0] aw_valid;
   logic [NumChannels-1:0] aw_ready;
 
+  // A channel after a core reset of its own gets no requests, since its slot map, pushes and
+  // scrub restart with it and it rejoins only later.
+  logic [NumChannels-1:0] quiet;
+
   // CONTROLLER SETTINGS
   ctrl_fault_e fault_mode[NumChannels];
   int unsigned fault_percent[NumChannels];
@@ -110,21 +114,21 @@ module tb_t2;
     assign ctl.pass_tier2 = 1'b0;
     assign ctl.settings = '{fill_watchdog: 8'd64, rebuild_rate: 2'd2, scrub_blocks: 3'(T2ScrubBlocks)};
 
-    assign slot.accept = s_accept;
+    assign slot.accept = s_accept && !quiet[c];
     assign slot.kind = s_kind;
     assign slot.group = s_group;
     assign slot.addr = s_addr;
     assign slot.last_beat = s_last_beat;
-    assign slot.tx_beat = s_tx_beat;
+    assign slot.tx_beat = s_tx_beat && !quiet[c];
     assign slot.tx_group = s_tx_group;
     assign proc_room[c] = slot.proc_room;
 
-    assign fetch.valid = f_valid;
+    assign fetch.valid = f_valid && !quiet[c];
     assign fetch.kind = f_kind;
     assign fetch.addr = f_addr;
     assign fetch_stamp[c] = fetch.stamp;
 
-    assign proc_push.valid = p_valid;
+    assign proc_push.valid = p_valid && !quiet[c];
     assign proc_push.addr = p_addr;
     assign proc_push.share = p_shares[c];
     assign proc_push.writeback = 1'b0;
@@ -133,7 +137,7 @@ module tb_t2;
     assign proc_push.skip = 1'b0;
     assign p_ready[c] = proc_push.ready;
 
-    assign wb_push.valid = w_valid;
+    assign wb_push.valid = w_valid && !quiet[c];
     assign wb_push.addr = w_addr;
     assign wb_push.share = w_shares[c];
     assign wb_push.writeback = 1'b1;
@@ -911,6 +915,7 @@ module tb_t2;
     p_pending = 1'b0;
     last_placed = 0;
     live = '1;
+    quiet <= '0;
     ctl_open <= 1'b0;
     rst_n <= '1;
     time_run = 1'b1;
@@ -1201,6 +1206,7 @@ module tb_t2;
     wait_slots(T2FetchSlots / 2);
     stray_mode[victim] = 1'b1;
     live[victim] = 1'b0;
+    quiet[victim] <= 1'b1;
     rst_n[victim] <= 1'b0;
     repeat (6) @(posedge clk);
     rst_n[victim] <= 1'b1;
@@ -1270,6 +1276,7 @@ module tb_t2;
     end
     clear_events();
     rst_n = '0;
+    quiet = '0;
 
     case (test_name)
       "fill": case_fill();
