@@ -371,6 +371,8 @@ module tb_t2;
   endfunction
 
   // CHECK STATE
+  int slot_count;  // active cycles since the time base started
+  bit trace;
   string test_name;
   int errors;
   ldr_t2_model model;
@@ -435,7 +437,6 @@ module tb_t2;
   int cov_lost_wb;
 
   // SCHEDULE
-  int slot_count;  // active cycles since the time base started
   int frame_base;
 
   function automatic int position(int s);
@@ -773,7 +774,6 @@ module tb_t2;
 
   // CLOCK PROCESS
   int slack_left;
-  bit trace;
   bit slack_random;
   bit time_run;
 

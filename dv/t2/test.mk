@@ -49,3 +49,4 @@ test-t2: $(T2_TB_BUILD)/Vtb_t2
 
 lint-t2-tb:
 	$(VLINT) --top-module tb_t2 $(T2_TB_RTL) $(T2_TB_SRC)
+	$(SLANG) -q --top tb_t2 $(T2_TB_RTL) $(T2_TB_SRC)
