@@ -250,6 +250,10 @@ module ldr_t2_rd
   logic               rebuild_start;
   logic [T2StampW-1:0] tx_stamp;
 
+  logic proc_tx;
+
+  // A beat announced for no read, as after a core reset of this channel alone, is ignored.
+  assign proc_tx = active_i & slot.tx_beat & busy_q[proc_launch_q];
   assign tx_stamp = now_i + T2StampW'(ReqToTx);
   assign scrub_start = active_i & ~scrub_run_q & busy_q[scrub_launch_q] &
       (launch_q[scrub_launch_q] == tx_stamp);
@@ -258,7 +262,7 @@ module ldr_t2_rd
 
   always_comb begin
     l0 = '0;
-    if (active_i && slot.tx_beat) begin
+    if (proc_tx) begin
       l0 = '{valid: 1'b1, entry: proc_launch_q, beat: proc_beat_q,
              last: proc_beat_q == last_q[proc_launch_q]};
     end else if (active_i && scrub_run_q) begin
@@ -662,7 +666,7 @@ module ldr_t2_rd
       end
 
       // launch order
-      if (active_i && slot.tx_beat) begin
+      if (proc_tx) begin
         started_q[proc_launch_q] <= 1'b1;
         proc_beat_q <= proc_beat_q + 1'b1;
         if (proc_beat_q == last_q[proc_launch_q]) begin
