@@ -1240,8 +1240,8 @@ one frame clock RTL instance.
 Second tier
 -----------
 
-The RTL of the second tier is not yet built, and the ports of ``ldr_top`` do not yet
-include it. This section is the specification that the RTL, the reference model and the
+Of the second tier only ``ldr_t2`` is built, as a unit that ``ldr_top`` does not yet
+instantiate, and the ports of ``ldr_top`` do not yet include it. This section is the specification that the RTL, the reference model and the
 tests are written from. Its ports and parameters are listed in :doc:`interface`, section
 Second tier ports and parameters, and its constants are in ``ldr_t2_pkg``.
 
@@ -1464,9 +1464,9 @@ order on ID 0. The write-backs of one tier-2 scrub block always form one request
 beats, which closes with the block's last write-back slot, and a word that is not written
 back (dropped or uncorrectable) is sent with its strobes low, so the DRAM keeps it.
 
-* The buffer holds 12 requests. Six of them are kept for write-backs, which at the largest
-  settings number at most 3 scrub blocks and 3 rebuild words in any 1,104 slots. Processor
-  pushes take the other 6. A processor push that would open a seventh processor request is
+* The buffer holds 12 requests. Six of them are kept for write-backs, three for scrub
+  blocks and three for rebuild words, which at the largest settings number at most 3 scrub
+  blocks and 3 rebuild words in any 1,104 slots. Processor pushes take the other 6. A processor push that would open a seventh processor request is
   refused and presented again unchanged.
 * Every request leaves the buffer exactly ``PwbLeaveSlots`` (1,088) slots after its close,
   whether or not its B has arrived. By then the controller's B is due (1,026 cycles).
@@ -1486,6 +1486,11 @@ pushed in ``d + 1``, at most 1,069 slots after its lookup, and every entry stays
 buffer for at least 1,088 slots after its push, so the check always sees the pushes of its
 window. A write-back that would be pushed 1,088 slots or more after its lookup is lost and
 counted like a tier-1 lost write-back.
+
+Requests are sent in close order, and a scrub block's request closes up to three slots
+after its first write-back. A processor push to a word of the open scrub request of the
+same slot or earlier therefore clears that word's strobes in it, or the older share would
+reach the DRAM after the newer one.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1839,9 +1844,12 @@ rebuild prefetch), ``ldr_t2land_if`` (the landing share into ``ldr_xsched``),
 ``ldr_t2stat_if`` (fill and error events into ``ldr_fault``) and ``ldr_t2ctl_if`` (agreed
 tier-2 state and settings).
 
-The landing buffer holds 143 shares (4,576 bits), the pending-write buffer 192 shares
-(6,144 bits) and each tier-2 R buffer 128 beats (8,192 bits), so each is over the size
-that may stay in flops. The slot map (1,040 bits), the tags and the request addresses stay
+The landing buffer holds 143 shares (4,576 bits) and each tier-2 R buffer 128 beats
+(8,192 bits). The pending-write buffer keeps its shares in 24 places of 16 (12,288 bits),
+twice its 12 requests, and each source takes its places in turn. A place is then reused
+at least ``PwbLeaveSlots`` after its request left, so a read keeps a pointer from its
+lookup to the buffered share instead of copying it, provided ``T2FetchSlots + 32`` is at
+most ``PwbLeaveSlots``. Each of these is over the size that may stay in flops. The slot map (1,040 bits), the tags and the request addresses stay
 in flops.
 
 Decisions from the protocol model
