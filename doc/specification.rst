@@ -1488,9 +1488,9 @@ window. A write-back that would be pushed 1,088 slots or more after its lookup i
 counted like a tier-1 lost write-back.
 
 Requests are sent in close order, and a scrub block's request closes up to three slots
-after its first write-back. A processor push to a word of the open scrub request of the
-same slot or earlier therefore clears that word's strobes in it, or the older share would
-reach the DRAM after the newer one.
+after its first write-back. A processor push to a word that is in a scrub request still
+open therefore clears that word's strobes in it, or the older share would reach the DRAM
+after the newer one.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
