@@ -35,6 +35,7 @@ UNITS = {
     "fault": (["rtl/ldr_fault*.sv"], "test-fault"),
     "scrub": (["rtl/ldr_scrub*.sv"], "test-scrub"),
     "regs": (["rtl/ldr_regs*.sv"], "test-regs"),
+    "t2": (["rtl/ldr_t2*.sv"], "test-t2"),
 }
 
 # Fixed operator list, tried in this order on the drawn line.
