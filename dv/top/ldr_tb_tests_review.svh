@@ -454,14 +454,15 @@ endtask
 // block 14 was read. The storm therefore places a gap, a burst of reads to another bank, in
 // front of block 14 and tries one gap length a frame until the probe shows a refused write in
 // the last slot. It keeps that length through the restart edge. Reads sit on planned
-// processor slots and the command phase empties the scrub queue, but the processor write
-// supply still varies from frame to frame, so a gap that worked once can miss at the edge.
+// processor slots and the command phase empties the scrub queue. The writes take the words
+// in the same order every frame, 44 writes apart, so no write waits on an earlier one to its
+// word and every frame of a round sees the same write supply.
 localparam longint StormBase = 1024;
 localparam int StormWindowWords = 11;  // written words in each 64-word scrub window
 localparam int StormWords = 4 * StormWindowWords;
 localparam int StormGapSlot = (FrameCycles / ScrubBlocks) * 15 - 11;  // 3 slots before block 14
 localparam int StormGapMax = 16;
-localparam int StormTries = 12;
+localparam int StormTries = StormGapMax + 1;  // every gap length
 localparam int StormRounds = 8;
 localparam int RefuseLevel = 6;  // wr_ready is low while a bank queue holds this many
 localparam int StormGapGuess[4] = '{4, 6, 7, 8};  // first gap per bank, from a slot-level model
@@ -505,8 +506,8 @@ function automatic void storm_frame(input longint start, input int bank, input i
     i += beats;
   end
   for (int k = 0; k < SlotsPerFrame / 4; k++) begin
-    void'(push_write(start + 4 * k, 4'(k), word_addr(storm_word(bank, int'(rng_range(0, StormWords - 1)))), 1,
-                     BurstIncr, "bank storm write"));
+    void'(push_write(start + 4 * k, 4'(k), word_addr(storm_word(bank, k % StormWords)), 1, BurstIncr,
+                     "bank storm write"));
   end
 endfunction
 
