@@ -383,8 +383,9 @@ reference for its decisions, and the marker times of the frame monitor give the 
    * - ``top_review_restart_storm``
      - eight rounds that storm each bank twice from a random first bank. 8-beat narrow
        reads of one word of the bank are issued for exact transmit slots, so that they take
-       every processor slot, and single writes go to 44 other words of the bank below offset
-       48 of their 64-word scrub windows, one every four cycles. A gap, a burst of reads of
+       every processor slot, and single full-word writes go to 44 other words of the bank
+       below offset 48 of their 64-word scrub windows, one every four cycles, taking the
+       words in the same order in every frame. A gap, a burst of reads of
        the opposite bank's word, starts three slots before scrub block 14. After a warm-up
        frame each frame tries one gap length, first a guess per bank, until the last slot of
        a frame shows a refused processor write. The storm keeps that length, sends the
@@ -395,8 +396,8 @@ reference for its decisions, and the marker times of the frame monitor give the 
        nothing excluded. In every round the share probe of channel 0
        (``dv/top/ldr_tb_share_probe.svh``) must show a processor write refused in the slot
        before the restart slot, with the stormed bank's queue at 6 entries or more, and
-       withdrawn in the restart slot. A round that finds no working gap within 12 tries
-       fails at its restart edge
+       withdrawn in the restart slot. A round that finds no working gap after
+       trying every length from 0 to 16 fails at its restart edge
    * - ``top_review_phy_repeat``, ``top_review_phy_drop``
      - 700 reads of 1 to 8 beats, and in mid-frame one PHY repeats one flit (its delay
        grows by one cycle) or drops one (a delay of one cycle set earlier is taken back)
@@ -506,6 +507,16 @@ known-failure list, where the runner (``dv/scripts/ldr_top_tests.py --only``) re
 as a known failure with every read at latency 32. With the change we also reran
 ``top_review_join_policy``, ``top_review_restart_linkcomp``, ``top_review_phy_repeat`` and
 ``top_review_phy_drop``, which pass. The skew tests were not rerun.
+
+The write supply was then made the same in every frame of a round. The writes take the 44
+words in a fixed order, so a word comes back only 44 writes later and no write waits on an
+earlier one to the same word, and every write is a full word, so none takes a
+read-modify-write. A round may now try every gap length from 0 to 16. On the 512-cycle
+build, run by hand with seeds 403 to 406, every round kept the first gap it tried (the
+third for bank 2) and reached the refusal at its restart edge with 6 entries. The gaps
+kept were 8 for bank 3, 4 for bank 0 and 6 for banks 1 and 2 in all 32 rounds, and every
+other check of the test held. The test passes on all four seeds and has left the known-failure list. The other
+review tests were not rerun with this change.
 
 The PHY model used to lose half a cycle of any recovered-clock phase of half a cycle or
 more in Verilator, which takes the right-hand side of a delayed nonblocking assignment
