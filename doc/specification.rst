@@ -1496,7 +1496,10 @@ back (dropped or uncorrectable) is sent with its strobes low, so the DRAM keeps 
   blocks and 3 rebuild words in any 1,104 slots. Processor pushes take the other 6. A processor push that would open a seventh processor request is
   refused and presented again unchanged.
 * Every request leaves the buffer exactly ``PwbLeaveSlots`` (1,088) slots after its close,
-  whether or not its B has arrived. By then the controller's B is due (1,026 cycles).
+  whether or not its B has arrived. By then the controller's B is due (1,026 cycles). A
+  request closed in slot ``c`` is found by lookups and snoops up to slot
+  ``c + PwbLeaveSlots``, and its room takes a new request from slot
+  ``c + PwbLeaveSlots + 1`` on.
 * A group's B response on ``s2_axi`` is sent once every word of the burst is pushed, as on
   tier 1, and B responses keep AW order.
 

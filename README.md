@@ -10,7 +10,9 @@ up to 31/64 cycle past a half-cycle step of `LINK_COMP`. With the narrow dead ba
 stay within three cycles on links up to 6/64 cycle past the step with a two-faced
 channel, and at every phase with a silent one. A fault-free marker lost at most once in
 9 frames (wide band) or 65 (narrow) raises these bounds to five and four cycles. Up to
-three processing groups share the memory.
+three processing groups share the memory. A second tier in LPDDR5 is specified, and its
+channel unit `ldr_t2` is built and tested on its own, but the block does not contain it
+yet.
 
 ```
   AXI4 target x Groups   APB4        s_axis / m_axis, irq        cluster_ce_o
@@ -80,8 +82,9 @@ The design is specified in `doc/specification.rst`, and the ports in
   codes (a falling-edge synchronizer beside the rising-edge one), `LINK_COMP` in half
   cycles, an agreed dead-band setting (`FRAME_BAND`: a wide band, the reset value, that
   never steps a channel past the one it read, or the narrow band for links near a
-  compensation step), threshold start with announcements, coarse rounds on beacons and
-  late join.
+  compensation step), threshold start with announcements, coarse rounds on beacons that
+  lock only after three settled rounds in a row, a one-time catch-up step for a channel
+  that locked early far from the others before its cluster runs, and late join.
 - Two-round source-congruent exchange of a 320-bit record per channel and frame,
   delivered at one slot in every channel: two input-stream words with keep and last,
   the interrupt requests, the command word with the command watchdog count, the health
@@ -103,6 +106,17 @@ The design is specified in `doc/specification.rst`, and the ports in
 - Block scrub of 64 words a frame from a pointer derived from the frame number, and
   a rebuild pass at a programmable rate under processor traffic, both writing back
   only correctable words under the drop rule.
+- Second tier in LPDDR5, partly built. The specification (`doc/specification.rst`,
+  section Second tier) and the port and parameter tables (`doc/interface.rst`) cover the
+  whole feature, and a Murphi model checks its ordering (`make model`). The unit `ldr_t2`
+  holds the controller manager port, the local issue queue, the landing buffer with
+  deadlines and tags, the pending-write buffer with its lookup, snoop, fixed leave time
+  and write-back drop check, the zero fill and the tier-2 event counts. `test-t2` runs four
+  copies of it against LPDDR5 controller models whose timing, refresh and service order
+  differ per channel. Not built yet: `ldr_t2` in `ldr_top` with the `s2_axi_*` and
+  `m_axi_*` ports, the tier-2 front ends, the slot reservation in `ldr_arb`, the void
+  flit in `ldr_xsched` and `ldr_link`, the tier-2 scrub and rebuild, the fill and holder
+  policy in `ldr_fault` and the tier-2 registers.
 - APB4 register file whose configuration commits at frame edges and whose status is
   agreed data only, with a C header (`sw/ldr_regs.h`) generated from the hand-written
   map `sw/ldr_regs.tsv` by `sw/gen_regs.py`. The version register reads 1.2, and
@@ -129,8 +143,11 @@ parallel job count follows the core count.
 Outside CI: `make formal-axi-prove` (the read-path invariants by induction at the
 package sizes, 4 minutes), `make formal-axi-full` (the latency property at the package
 sizes, bounded, 12 minutes), `make frame-overtake-old` (the overtaking run that must exceed
-4 cycles on a frame clock without the band setting, so it fails on this RTL), `make model` (the Murphi protocol models, among them the
-write path of two processing groups), `make synth` (full-size synthesis at `Groups` = 3
+4 cycles on a frame clock without the band setting, so it fails on this RTL), `make
+frame-start-sweep` (the start of the frame unit over 2,000 seeds of every band, scenario
+and kind of link edge, failing on any start over 8 frames), `make model` (the Murphi
+protocol models, among them the write path of two processing groups and the tier-2
+ordering), `make synth` (full-size synthesis at `Groups` = 3
 with setup slack per clock; `LDR_GROUPS=1` for one group), `make pnr UNIT=...` (one unit
 through the whole flow and the report check, for link, axi, arb, share, codec, xsched,
 frame, scx, scrub, fault and regs), `make timing` (the block up to the floorplan at 2^13 words),
@@ -326,9 +343,5 @@ Proofs (`formal` in CI unless marked):
   cannot confirm that the write queue was full, and no pair test meets a rebuild
   write-back (only scrub). The write-path model of two groups leaves out reads, bursts,
   B responses, the queue depth and a third group, and checks a hang as reachability.
-- The restart-storm test (`top_review_restart_storm`) reaches a refusing write queue at a
-  restart edge in only some of its eight rounds, because every queue drains in the last
-  slots of a frame. With seed 403 it does so once, seed 404 never does, and only rounds on
-  bank 0 have reached it, which is not explained. The join
-  test changes the scrub and rebuild settings without observing their effect, and the
+- The join test changes the scrub and rebuild settings without observing their effect, and the
   `LINK_COMP` restart test uses one even half-cycle value.
