@@ -17,10 +17,11 @@ FRAME_CASES_4096 := circle:21 twofaced:22
 FRAME_START_CASES := latejoin_twofaced:wide:413:exact latejoin_twofaced:narrow:410:exact \
                      twofaced:wide:13:exact twofaced:wide:179:exact twofaced:narrow:129:rounded \
                      silent:wide:31:rounded twofaced:wide:381:rounded
-# Known failures of the start, scenario:band:seed with exact link model edges. Such a run prints
-# KNOWN FAIL when the start time is its only failure, and a listed case that passes fails the
-# target.
-FRAME_START_KNOWN :=
+# Known failures of the start, scenario:band:seed with exact link model edges, found by
+# frame-start-sweep. An even seed takes one of the 16 rate sign combinations, as in the sweep.
+# Such a run prints KNOWN FAIL when the start time is its only failure, and a listed case that
+# passes fails the target.
+FRAME_START_KNOWN := twofaced:wide:420
 FRAME_REC_CASES := record_hold record_markers record_expire coarse_jump lonely
 # scenario:band:low:high link phases of the 4,096-cycle runs at every rate sign combination.
 # LINK_COMP takes the half-cycle step at or below each delay, except in the narrow silent runs,
@@ -161,8 +162,9 @@ test-frame: $(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_DIR)/f4096/Vldr_frame_tb \
 	    +scenario=$$scen +name=$$scen:$$b:$$s:$$edges +seed=$$s \
 	    $(call COV_FILE,$(FRAME_DIR)/f512/$${scen}_$${s}_$${b}_$$edges.dat) | grep -v '^- '; done
 	@set -o pipefail; $(FRAME_SH_BANDS) bad=0; for c in $(FRAME_START_KNOWN); do \
-	  IFS=: read scen b s <<< "$$c"; band=band_$$b; \
-	  out=$$($(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$$s $${!band} +exact \
+	  IFS=: read scen b s <<< "$$c"; band=band_$$b; signs=; \
+	  if [ $$((s % 2)) = 0 ]; then signs=+signs=$$(((s / 2) % 16)); fi; \
+	  out=$$($(FRAME_DIR)/f512/Vldr_frame_tb $(FRAME_RUN) +verilator+seed+$$s $${!band} +exact $$signs \
 	    +scenario=$$scen +name=$$scen:$$b:$$s:exact +seed=$$s \
 	    $(call COV_FILE,$(FRAME_DIR)/f512/$${scen}_$${s}_$${b}_exact.dat) 2>&1 | grep -v '^- '); \
 	  if [ $$? = 0 ]; then echo "$$out"; echo "UNEXPECTED PASS $$c: listed in FRAME_START_KNOWN"; bad=1; \
