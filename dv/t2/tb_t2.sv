@@ -521,6 +521,18 @@ module tb_t2;
   int flush_at;  // slot of the next restart, -1 for none
   int reads_accepted;
   int beats_checked;
+
+  // Processor landing entries in use, in acceptance order
+  typedef struct {
+    t2_read_kind_e kind;
+    int accepted;
+    int first_slot;
+    int last_slot;
+  } entry_t;
+
+  entry_t entries[$];
+  int cancelled_sent[2];  // processor, RMW
+  int cancelled_unsent[2];
   int pushes_taken;
 
   function automatic shares_t make_shares(logic [31:0] base);
@@ -544,19 +556,25 @@ module tb_t2;
   // processor slots.
   task automatic place_read(int s, read_plan_t r);
     beat_t b;
+    entry_t e;
     int n;
     b.kind = r.kind;
     b.lookup = s + T2ArToLookup;
     b.stamp = '0;
     b.group = r.group;
     n = s + T2FetchSlots;
+    e.kind = r.kind;
+    e.accepted = s;
     for (int i = 0; i < r.beats; i++) begin
       while (!is_proc_slot(n) || beats.exists(n)) n++;
       b.word = (r.word + i) % Words;
       beats[n] = b;
       last_placed = n;
+      if (i == 0) e.first_slot = n;
+      e.last_slot = n;
       n++;
     end
+    entries.push_back(e);
     accepted_at.push_back(s);
     if (accepted_at.size() > 8) void'(accepted_at.pop_front());
     reads_accepted++;
@@ -653,6 +671,28 @@ module tb_t2;
       end
     end
     room_last = proc_room[ref_c];
+
+    // An entry is freed at the launch of its last beat. The room is checked only where no
+    // entry is within 3 slots of its free, so that the check does not depend on the cycle
+    // of the free within the launch pipeline.
+    begin
+      int held_most;
+      int held_least;
+      while (entries.size() != 0 && entries[0].last_slot < s - 8) void'(entries.pop_front());
+      held_most = 0;
+      held_least = 0;
+      foreach (entries[i]) begin
+        if (entries[i].last_slot >= s - 3) held_most++;
+        if (entries[i].last_slot > s + 3) held_least++;
+      end
+      if (held_most < T2ProcEntries && !proc_room[ref_c]) begin
+        fail($sformatf("proc_room low with %0d entries held, model %0d free", held_most,
+                       T2ProcEntries - held_most));
+      end
+      if (held_least >= T2ProcEntries && proc_room[ref_c]) begin
+        fail($sformatf("proc_room high with all %0d entries held", held_least));
+      end
+    end
 
     // fetch stamps
     if (f_valid) begin
@@ -761,6 +801,15 @@ module tb_t2;
       end
     end
     foreach (cancel[i]) beats.delete(cancel[i]);
+    for (int i = entries.size() - 1; i >= 0; i--) begin
+      if (entries[i].first_slot > s) begin
+        bit rmw;
+        rmw = entries[i].kind == T2ReadRmw;
+        if (entries[i].accepted + T2ArToIssue > s) cancelled_unsent[rmw]++;
+        else if (entries[i].accepted + 2 * T2ArToIssue < s) cancelled_sent[rmw]++;
+        entries.delete(i);
+      end
+    end
     p_pending = 1'b0;
     last_placed = s;
   endtask
@@ -909,6 +958,7 @@ module tb_t2;
     repeat (8) @(posedge clk);
     model.reset();
     beats.delete();
+    entries.delete();
     read_plan.delete();
     push_plan.delete();
     wb_plan.delete();
@@ -1194,6 +1244,54 @@ module tb_t2;
     drain();
   endtask
 
+  // Restarts with processor and RMW reads accepted and not launched, some with their DRAM
+  // read out and some still waiting for it. The cancelled reads target words holding
+  // pushed data, and the reads after the restart go to other words, so old data landing in a
+  // reused entry shows as a wrong share.
+  task automatic case_restart_cancel();
+    reset_all();
+    fill_and_open();
+    for (int i = 0; i < 64; i++) add_push(1024 + i, slot_count);
+    while (push_plan.size() != 0 || p_pending) wait_slots(1);
+    wait_slots(PwbLeaveSlots + 8);
+    for (int round = 0; round < 4; round++) begin
+      int restart_slot;
+      int old_word;
+      int new_word;
+      old_word = 1024 + 16 * round;
+      new_word = 2048 + 64 * round;
+      restart_slot = slot_count + (NumSlots - position(slot_count));
+      if (restart_slot - slot_count < 80) restart_slot += NumSlots;
+      flush_at = restart_slot;
+
+      // one burst launched before the restart_slot, cancelled reads after it
+      add_read(T2ReadProc, 3072 + 16 * round, 16, restart_slot - T2FetchSlots - 12);
+      add_read(T2ReadRmw, old_word, 1, restart_slot - 60);
+      add_read(T2ReadProc, old_word + 1, 4, restart_slot - 40);
+      add_read(T2ReadProc, old_word + 8, 1, restart_slot - 20);
+      add_read(round % 2 == 0 ? T2ReadProc : T2ReadRmw, old_word + 9, 1, restart_slot - 2);
+      add_read(round % 2 == 0 ? T2ReadRmw : T2ReadProc, old_word + 10, 1, restart_slot - 1);
+      while (flush_at >= 0) wait_slots(1);
+      read_plan.delete();
+
+      // every entry again, then a burst
+      for (int i = 0; i < T2ProcEntries; i++) begin
+        add_read(i % 2 == 0 ? T2ReadProc : T2ReadRmw, new_word + i, 1, 0);
+        add_push(new_word + i, slot_count + i);
+      end
+      add_read(T2ReadProc, new_word + 16, 16, 0);
+      while (read_plan.size() != 0) wait_slots(1);
+      wait_slots(T2FetchSlots + 40);
+    end
+    drain();
+    foreach (cancelled_sent[k]) begin
+      string kind;
+      kind = (k == 0) ? "processor" : "RMW";
+      if (cancelled_sent[k] == 0) fail($sformatf("no %s read cancelled after its DRAM read", kind));
+      if (cancelled_unsent[k] == 0) fail($sformatf("no %s read cancelled before its DRAM read", kind));
+    end
+  endtask
+
   // Core reset of one channel with transactions out and a stray response after it.
   task automatic case_core_reset();
     int victim;
@@ -1257,6 +1355,8 @@ module tb_t2;
     cycle = 0;
     faulty = -1;
     flush_at = -1;
+    cancelled_sent = '{0, 0};
+    cancelled_unsent = '{0, 0};
     frame_base = int'($urandom_range(NumSlots - 1));
     slack_random = 1'b1;
     time_run = 1'b0;
@@ -1291,6 +1391,7 @@ module tb_t2;
       "pwb_full": case_pwb_full();
       "wb_drop": case_wb_drop();
       "restart": case_restart();
+      "restart_cancel": case_restart_cancel();
       "core_reset": case_core_reset();
       "random": case_random();
       default: fail("unknown test");

@@ -15,7 +15,7 @@ T2_TB_RUN := +verilator+rand+reset+2
 
 # test case:seed, all at T2FetchSlots 256, PwbLeaveSlots 304 and a 240-cycle controller
 T2_TB_CASES := fill:1 leave_time:2 snoop:3 fault_late:4 fault_corrupt:5 fault_lost_write:6 \
-  fault_error:7 fault_stall:8 fault_slow_fill:9 pwb_full:10 wb_drop:11 restart:12 core_reset:13 \
+  fault_error:7 fault_stall:8 fault_slow_fill:9 pwb_full:10 wb_drop:11 restart:12 restart_cancel:14 core_reset:13 \
   random:21 random:22 random:23
 # Known failures, case:seed, each with its reason in the test plan. A listed case that passes
 # fails the target.
