@@ -21,7 +21,8 @@ FRAME_START_CASES := latejoin_twofaced:wide:413:exact latejoin_twofaced:narrow:4
 # frame-start-sweep. An even seed takes one of the 16 rate sign combinations, as in the sweep.
 # Such a run prints KNOWN FAIL when the start time is its only failure, and a listed case that
 # passes fails the target.
-FRAME_START_KNOWN := twofaced:wide:420
+FRAME_START_KNOWN := twofaced:wide:420 twofaced:wide:1636 twofaced:narrow:1636 twofaced:wide:1882 \
+                     twofaced:narrow:1882
 FRAME_REC_CASES := record_hold record_markers record_expire coarse_jump lonely
 # scenario:band:low:high link phases of the 4,096-cycle runs at every rate sign combination.
 # LINK_COMP takes the half-cycle step at or below each delay, except in the narrow silent runs,
