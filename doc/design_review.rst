@@ -356,8 +356,10 @@ case 34 from a seed sweep of the frame clock's start.
        in the coarse rounds. A locked channel whose cluster is not running and which reads
        two codes beyond 6 cycles leaves locked mode for the rest of the frame and moves
        its edge by 5 cycles, which the locked bounds never allow after the start.
-     - ``frame-start-sweep`` (outside CI); test-frame start cases, the former known
-       failures included; formal-frame locked proofs unchanged
+     - ``frame-start-sweep`` (outside CI): 20 of 24,000 runs still over 8 frames, worst
+       9.69 (seed 1636), listed as a known issue; test-frame start cases, the former known
+       failures included, and the sweep's misses as known failures; formal-frame locked
+       proofs unchanged
 
 During a rebuild one channel is erased, so a further arbitrary fault is detected but
 cannot always be masked. This is outside the single-fault hypothesis, and the design

@@ -571,9 +571,12 @@ last release, and prints the worst start of each case with its seed. It is kept 
 because a run takes about 0.18 s of CPU and the target needs some 36 minutes of 2 free
 cores.
 
-We ran the target once on this design on a loaded machine and stopped it after seeds 1 to
-300 of every case (3,600 runs), so the full 2,000 seeds have not been run. No run
-failed. The worst start of each case, in frames after the last release, was as follows.
+We ran the whole target once on this design (``make NPROC=2 frame-start-sweep``, 24,000
+runs beside layouts and builds). It failed on 20 runs, all with a two-faced channel and all
+three starts taking longer than 8 frames: seed 420 (8.40 frames, wide band only), 1882 (9.34)
+and 1636 (9.69), each with both kinds of edges and in ``twofaced`` and
+``latejoin_twofaced`` alike. The worst start of each case, in frames after the last
+release, was as follows.
 
 .. list-table::
    :header-rows: 1
@@ -584,12 +587,12 @@ failed. The worst start of each case, in frames after the last release, was as f
      - exact edges
    * - ``twofaced``
      - wide
-     - 7.23 (seed 179)
-     - 7.23 (seed 179)
+     - 9.69 (seed 1636), 3 runs over 8
+     - 9.69 (seed 1636), 3 runs over 8
    * - ``twofaced``
      - narrow
-     - 7.85 (seed 129)
-     - 7.23 (seed 179)
+     - 9.69 (seed 1636), 2 runs over 8
+     - 9.69 (seed 1636), 2 runs over 8
    * - ``silent``
      - wide
      - 5.04 (seed 31)
@@ -600,12 +603,17 @@ failed. The worst start of each case, in frames after the last release, was as f
      - 5.04 (seed 31)
    * - ``latejoin_twofaced``
      - wide
-     - 7.23 (seed 179)
-     - 7.23 (seed 179)
+     - 9.69 (seed 1636), 3 runs over 8
+     - 9.69 (seed 1636), 3 runs over 8
    * - ``latejoin_twofaced``
      - narrow
-     - 7.85 (seed 129)
-     - 7.23 (seed 179)
+     - 9.69 (seed 1636), 2 runs over 8
+     - 9.69 (seed 1636), 2 runs over 8
+
+Seeds 1 to 300 of every case all start within 7.85 frames (seed 129, narrow band, rounded
+edges). The three slow starts are the case the written bound leaves open: one channel
+locks early with the faulty channel's help while the other two are still 2 to 6 cycles
+away, below the catch-up threshold, and the gap closes at one cycle a frame.
 
 The twofaced and ``latejoin_twofaced`` runs of a seed share their start, since the late
 joiner is held in reset only after it. The late join took 1.50 frames in every run that
@@ -621,8 +629,10 @@ and 410 (narrow) of ``latejoin_twofaced`` and seed 13 of ``twofaced`` with exact
 ``twofaced`` and 31 of ``silent`` (5.04), are there as well, and seed 381 of ``twofaced``
 (7.22 frames), in which one channel starts alone a frame ahead of the other two. The former
 misses now start 4.70, 5.43 and 6.36 frames after the last release.
-``FRAME_START_KNOWN`` is empty. A case listed there prints ``KNOWN FAIL`` when the start
-time is its only failure, and a listed case that passes fails the target.
+``FRAME_START_KNOWN`` holds the sweep's misses with exact edges, seed 420 in the wide band
+and seeds 1636 and 1882 in both bands. An even seed there takes its sign combination as in
+the sweep. A case listed there prints ``KNOWN FAIL`` when the start time is its only
+failure, and a listed case that passes fails the target.
 
 Frame clock under an overtaking attack
 --------------------------------------

@@ -279,9 +279,15 @@ about 45 cycles and the total is 7.1 frames. The bound does not close the case i
 helps one fault-free channel start alone and the other two start up to a frame later.
 There ``w`` is up to a frame, which takes 4.5 frames of rounds, and the early channel may
 have locked with D's help and need a catch-up frame. The phases then add up to 9.6 frames,
-and
-the 8-frame figure rests on the sweep only. Seed 381, which starts this way, took 7.22
+and the 8-frame figure rests on the sweep only. Seed 381, which starts this way, took 7.22
 frames.
+
+The full sweep shows that the figure is not met in every run. Three of its 2,000 starts with
+a two-faced channel take longer than 8 frames: seed 420 (8.40 frames, wide band), 1882
+(9.34, both bands) and 1636 (9.69, both bands), with rounded and exact edges alike. In these
+runs one channel locks early while the other two are still 2 to 6 cycles from it, which is
+below the catch-up threshold, so the gap closes at the locked rule's one cycle a frame.
+``test-frame`` runs them as known failures (``FRAME_START_KNOWN``).
 
 Cluster release
 ---------------
@@ -390,9 +396,10 @@ recomputes the median rule every frame.
        with a two-faced channel, seeds 1 to 2,000 each, both bands, rounded and exact
        edges, rates at random or at the 16 sign combinations of ±100 ppm
      - 512
-     - stopped after seeds 1 to 300 of every case, 3,600 runs without a failure. Worst
-       start 7.85 frames with a two-faced channel and 5.04 with a silent one, late join
-       1.50 frames
+     - 20 of 24,000 runs over 8 frames, all with a two-faced channel: seeds 420 (8.40,
+       wide band only), 1882 (9.34) and 1636 (9.69), each with both kinds of edge and in
+       the late-join scenario too. Worst start with a silent channel 5.04 frames, late
+       join 1.50 frames. Seeds 1 to 300 of every case all start within 7.85 frames
    * - circle case and two-faced, random, both bands
      - 4,096
      - synchronized within 2.0 frames, spread at most 2.13 cycles narrow and 2.96 wide
@@ -787,7 +794,7 @@ Not covered:
 * The start time is a written bound checked by simulation, not a proof. The bound closes
   at 7.1 frames when every fault-free channel is out of reset at the first start. A
   channel that starts alone with the faulty channel's help, a frame ahead of the other two,
-  is covered by the sweep only.
+  is covered by the sweep only, and three starts of the sweep miss 8 frames (up to 9.69).
 * With a lost marker the spread exceeds the target of the band (5 cycles wide, 4 narrow)
   for up to 8 or 64 frames. The lost-marker bounds are composed by hand from three lemmas,
   and the locked proof has both fault-free links deliver in every frame, so the frame with
