@@ -115,7 +115,12 @@ Layout runs (``make pnr``), each at 480 MHz with the corners WC and BC and two t
 threads (``FLOW_CORES``), up to four side by side on a machine shared with simulation
 runs. Run time is the flow's own sum of its steps, and memory its peak. A run stopped in
 the detailed router was resumed from the global route, so its time counts the last
-router run only. Every unit was laid out on its final RTL except those noted below.
+router run only. Every unit was laid out on its final RTL except those noted below. The
+runs of link, arb and scrub give the commit they ran on. The earlier runs did not record
+theirs, so their rows give the last commit that changed the unit's own RTL files. Hold
+repair aims 20 ps past zero (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) since the
+arbiter's fast-corner miss. The link, arb and scrub runs used that margin and the
+earlier runs did not.
 
 .. list-table::
    :header-rows: 1
@@ -128,19 +133,17 @@ router run only. Every unit was laid out on its final RTL except those noted bel
      - result
    * - ``link``
      - one link, 4,096-cycle frames
-     - 23,678, 3,290 µm²
-     - +99.0 / +684.0 ps
-     - +27.9 / +25.2 ps
-     - passes: every net routed, 0 DRC violations, 106 minutes, 7.9 GB, on an earlier
-       RTL of the link whose commit was not recorded. A run on the final RTL was stopped
-       in the detailed router to leave memory for the exchange's run, and was not
-       repeated
+     - 23,916, 3,312 µm²
+     - +67.3 / +700.2 ps
+     - +63.7 / +35.8 ps
+     - passes on commit 0e29926 (link RTL of 49749c3, the final one): every net routed, 0
+       DRC violations, 180 minutes, 7.8 GB, beside a second layout and simulation runs
    * - ``codec``
      - encoder and decoder
      - 4,272, 545 µm²
      - +45.2 / +245.3 ps
      - +9.5 / +19.5 ps
-     - passes: 0 DRC violations, 12 minutes, 2.3 GB, on the codec's final RTL before the
+     - passes: 0 DRC violations, 12 minutes, 2.3 GB, on the codec's final RTL (10b0704) before the
        package changes of the release point and the band setting, whose names the codec
        does not use
    * - ``share``
@@ -148,13 +151,14 @@ router run only. Every unit was laid out on its final RTL except those noted bel
      - 28,150, 16,840 µm²
      - +3.8 / +238.6 ps
      - +73.5 / +12.5 ps
-     - passes: 0 DRC violations, 69 minutes, 14.2 GB, run beside small layouts only
+     - passes: 0 DRC violations, 69 minutes, 14.2 GB, run beside small layouts only, RTL
+       last changed in 328dd59
    * - ``xsched``
      - 4,096-cycle frames
      - 5,313, 731 µm²
      - +127.6 / +272.1 ps
      - +21.8 / +16.3 ps
-     - passes: 0 DRC violations, 13 minutes, 2.2 GB
+     - passes: 0 DRC violations, 13 minutes, 2.2 GB, RTL last changed in 7433a2c
    * - ``frame``
      - 4,096-cycle frames
      - 8,310, 994 µm²
@@ -166,31 +170,34 @@ router run only. Every unit was laid out on its final RTL except those noted bel
      - 19,327, 2,443 µm²
      - +164.7 / +298.1 ps
      - +28.5 / +40.6 ps
-     - passes on the final RTL: 0 DRC violations, 57 minutes, 6.0 GB. The detailed router
+     - passes on the final RTL (1a3b03e): 0 DRC violations, 57 minutes, 6.0 GB. The detailed router
        was stopped once for memory and resumed from the global route
    * - ``arb``
      - 3 groups
-     - 13,945, 1,835 µm²
-     - +3.0 / +203.7 ps
-     - 0.0 / −3.7 ps
-     - fails hold at BC by 3.7 ps from ``push_blocked_q`` to its output port, which the
-       flow's hold repair left, after the registered hazard and turn ask took the setup
-       miss of the first run (−66.9 ps). 0 DRC violations, 53 minutes, 5.1 GB
+     - 14,000, 1,839 µm²
+     - +4.0 / +206.5 ps
+     - +40.0 / +10.7 ps
+     - passes on commit 0e29926 (arbiter RTL of 022ef0b, the final one) with the 20 ps
+       hold repair margin: 0 DRC violations, 157 minutes, 5.7 GB, beside a second layout
+       and simulation runs. The run before it, with no margin, failed hold at BC by 3.7 ps
+       from ``push_blocked_q`` to its output port, and the first run failed setup by
+       66.9 ps before the hazard and turn ask were registered
    * - ``scrub``
      - 4,096-cycle frames, 2^13 words
-     - 4,505, 599 µm²
-     - −39.2 / +200.4 ps
-     - +22.2 / +23.7 ps
-     - fails setup at WC by 39.2 ps from ``res_tx_slot_i`` to ``wb_lost_o``, an
-       input-to-output path that pays both port budgets, after the registered stamp took
-       the first run's −149.0 ps. 0 DRC violations, 13 minutes, 2.0 GB. Both runs were
-       on the RTL before the write-back stamps got their reset
+     - 5,144, 667 µm²
+     - +272.7 / +350.7 ps
+     - +36.4 / +16.9 ps
+     - passes on commit 5cb838e (scrubber RTL of 4d2a446, the final one): 0 DRC
+       violations, 19 minutes, 2.5 GB. The scrubber's outputs now come from flops, and
+       only ``rst_ni`` reaches an output port. The two runs before it failed setup at WC,
+       by 149.0 ps and then by 39.2 ps from ``res_tx_slot_i`` to ``wb_lost_o``, an
+       input-to-output path that paid both port budgets
    * - ``fault``
      - 4,096-cycle frames
      - 12,361, 1,655 µm²
      - +203.5 / +333.5 ps
      - +24.4 / +44.1 ps
-     - passes on the final RTL: 0 DRC violations, 45 minutes, 4.3 GB. The first run, on
+     - passes on the final RTL (54fc47f): 0 DRC violations, 45 minutes, 4.3 GB. The first run, on
        the RTL before the health word was registered, failed setup at WC by 350.6 ps from
        ``accuse_threshold_i`` to the health word output
    * - ``scx``
@@ -198,7 +205,7 @@ router run only. Every unit was laid out on its final RTL except those noted bel
      - 60,594, 7,293 µm²
      - +17.4 / +205.7 ps
      - +102.6 / +50.6 ps
-     - passes: 0 DRC violations after six router passes (21,799 after the first),
+     - passes, RTL last changed in 1a3b03e: 0 DRC violations after six router passes (21,799 after the first),
        140 minutes, 17.8 GB, run beside small layouts only. Two earlier runs were killed
        for memory beside other runs
    * - ``axi``
@@ -206,7 +213,7 @@ router run only. Every unit was laid out on its final RTL except those noted bel
      - 32,723, 4,370 µm²
      - +29.2 / +241.4 ps
      - +42.5 / +49.0 ps
-     - passes: 0 DRC violations, 67 minutes, 10.1 GB. The detailed router was stopped
+     - passes, RTL last changed in 022ef0b: 0 DRC violations, 67 minutes, 10.1 GB. The detailed router was stopped
        once for memory beside the exchange's run and resumed from the global route. An
        earlier run stopped when the disk filled up
 
