@@ -168,14 +168,14 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | figure | target | measured | make target |
 |---|---|---|---|
 | first-beat read latency | one constant, at most 32 cycles, zero variance | 32 cycles in every one of 89,707 reads over the 62 one-group top-level tests and 28,923 reads over the 15 tests at two and three groups (each group on its own), variance 0 | `coverage` (top-level tests) |
-| R beats in back-to-back 8-beat read bursts | at least 97% of cycles | 97.68% at a 4,096-cycle frame with one group, the most the schedule allows (4,000 processor slots); over three groups streaming together the figure is from an earlier release and was not rerun at latency 32 | `coverage` (`top_throughput_full`), `test-top-groups-full` |
+| R beats in back-to-back 8-beat read bursts | at least 97% of cycles | 97.68% at a 4,096-cycle frame with one group, the most the schedule allows (4,000 processor slots); 97.68% over three groups streaming together at latency 32 (12,360 reads, commit 0e29926, before the scrubber and frame clock changes, which do not touch the processor slots) | `coverage` (`top_throughput_full`), `test-top-groups-full` |
 | spread of fault-free frame edges, ±100 ppm, one two-faced channel | 3 cycles | with the wide band (reset value): 1.98 cycles (4,096-cycle frames, two-faced), 2.25 (4,096, early at one neighbour and late at another), 3.00 (4,096, silent channel, link phases 0 and 0.95 of a cycle, just within the test's 3-cycle check), 2.36 at most over the 512-cycle runs, and 1.82, 2.28 and 1.54 cycles in the overtaking tests against the band's 4-cycle bound; the 3-cycle bound is proved only for the narrow band (known issues) | `coverage` (top-level skew tests) |
 | the same, frame unit alone, all sign combinations of ±100 ppm | 3 cycles | narrow band within its phase set: 2.75 cycles at most (two-faced, steered overtaking moves), 2.51 (phase 0 sweeps), 3.22 with a lost marker against its 4-cycle bound; wide band: 3.36 cycles at most against its 4-cycle bound, 3.70 with lost markers against 5 (`doc/test_plan.rst`, `doc/units/frame.rst`) | `test-frame` |
-| initial synchronization after reset release | 8 frames | 3.93 frames at most in the top-level tests; in the frame unit alone with a two-faced channel up to 8.70 frames over 500 seeds a band, run by hand on the `test-frame` build (known issues) | `coverage` (top-level sync tests) |
+| initial synchronization after reset release | 8 frames | 3.93 frames at most in the top-level tests (earlier frame clock RTL); in the frame unit alone 20 of 24,000 runs over 8 frames, all with a two-faced channel (three starts: 8.40, 9.34 and 9.69 frames), 5.04 frames at most with a silent one, late join 1.50 frames (known issues) | `coverage` (top-level sync tests), `frame-start-sweep` |
 | scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 to 33.45 million (2^10 words) and 33.07 million (2^8 words, 1,024-cycle frames) | `coverage` (`top_scrub_cover`), `test-scrub` |
 | full-size synthesis, 2^19 words, slow corner before placement, `Groups` = 3 | no negative setup slack at 480 MHz | core clock +144.3 ps (scrub write-back queue into the share write queue), receive clocks +336.7 ps, crossings +254.6 ps; 334,508 cells with 256 macros, 902,684 µm²; port-to-port paths from `rst_ni` only, 244 ps at most | `synth` |
 | the same, `Groups` = 1 | no negative setup slack at 480 MHz | core clock +125.7 ps, receive clocks +257.0 ps, crossings +287.3 ps; 260,141 cells, 892,546 µm²; port-to-port paths from `rst_ni` only, 181 ps at most | `synth LDR_GROUPS=1` |
-| setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by axi, scx, fault, link (on an earlier link RTL), codec, share, xsched, frame and regs; missed by arb (hold at BC, −3.7 ps) and scrub (setup at WC, −39.2 ps); see the layout table | `pnr UNIT=...` |
+| setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by every unit laid out: link, arb and scrub on their final RTL in this release, axi, scx, fault, codec, share, xsched and regs, and frame on its RTL before the start change; see the layout table | `pnr UNIT=...` |
 | line and branch coverage, every unit and the block | 90% each | lines 1,234 of 1,236 (99.8%), branches 761 of 761 (100%); every unit at 99.0% or more (table below) | `coverage` |
 | test-plan cover points | every point hit | all 7 hit | `coverage` |
 | one-line RTL mutants | 30, at most two waived | 67 drawn over eleven units and 3 written by hand for the half-cycle marker codes and the frame clock's band (rows 90 to 92), 8 removed (3 do not build, 5 lines gone); of the 62 in the table 60 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
@@ -184,19 +184,21 @@ map no longer match each other or the register table in `doc/interface.rst`.
 
 Layout runs (`make pnr`, stock OpenROAD flow on ASAP7, WC and BC corners, 480 MHz, two to four
 threads, up to four runs side by side on a machine shared with simulation; time and memory
-are the flow's own figures, and `doc/units/layout.rst` gives the RTL of each run):
+are the flow's own figures, and `doc/units/layout.rst` gives the commit of each run; the
+link, arb and scrub rows ran on commits 0e29926, 0e29926 and 5cb838e, whose RTL of those
+units is the final one):
 
 | unit | size | cells | area | setup WC / BC | hold WC / BC | router DRC | time, memory | make target |
 |---|---|---|---|---|---|---|---|---|
-| link | one link, 4,096-cycle frames | 23,678 | 3,290 µm² | +99.0 / +684.0 ps | +27.9 / +25.2 ps | 0, every net routed | 106 min, 7.9 GB | `pnr UNIT=link` |
+| link | one link, 4,096-cycle frames | 23,916 | 3,312 µm² | +67.3 / +700.2 ps | +63.7 / +35.8 ps | 0, every net routed | 180 min, 7.8 GB | `pnr UNIT=link` |
 | codec | encoder and decoder | 4,272 | 545 µm² | +45.2 / +245.3 ps | +9.5 / +19.5 ps | 0 | 12 min, 2.3 GB | `pnr UNIT=codec` |
 | share | 2^13 words, 4 macros | 28,150 | 16,840 µm² | +3.8 / +238.6 ps | +73.5 / +12.5 ps | 0 | 69 min, 14.2 GB | `pnr UNIT=share` |
 | xsched | 4,096-cycle frames | 5,313 | 731 µm² | +127.6 / +272.1 ps | +21.8 / +16.3 ps | 0 | 13 min, 2.2 GB | `pnr UNIT=xsched` |
 | frame | 4,096-cycle frames | 8,310 | 994 µm² | +146.2 / +366.1 ps | +29.8 / +18.1 ps | 0 | 18 min, 2.9 GB | `pnr UNIT=frame` |
 | regs | 4,096-cycle frames | 19,327 | 2,443 µm² | +164.7 / +298.1 ps | +28.5 / +40.6 ps | 0 | 57 min, 6.0 GB | `pnr UNIT=regs` |
-| scrub | 4,096-cycle frames, 2^13 words | 4,505 | 599 µm² | −39.2 / +200.4 ps (miss) | +22.2 / +23.7 ps | 0 | 13 min, 2.0 GB | `pnr UNIT=scrub` |
+| scrub | 4,096-cycle frames, 2^13 words | 5,144 | 667 µm² | +272.7 / +350.7 ps | +36.4 / +16.9 ps | 0 | 19 min, 2.5 GB | `pnr UNIT=scrub` |
 | fault | 4,096-cycle frames | 12,361 | 1,655 µm² | +203.5 / +333.5 ps | +24.4 / +44.1 ps | 0 | 45 min, 4.3 GB | `pnr UNIT=fault` |
-| arb | 3 groups | 13,945 | 1,835 µm² | +3.0 / +203.7 ps | 0.0 / −3.7 ps (miss) | 0 | 53 min, 5.1 GB | `pnr UNIT=arb` |
+| arb | 3 groups | 14,000 | 1,839 µm² | +4.0 / +206.5 ps | +40.0 / +10.7 ps | 0 | 157 min, 5.7 GB | `pnr UNIT=arb` |
 | axi | one group | 32,723 | 4,370 µm² | +29.2 / +241.4 ps | +42.5 / +49.0 ps | 0 | 67 min, 10.1 GB | `pnr UNIT=axi` |
 | scx | 4,096-cycle frames | 60,594 | 7,293 µm² | +17.4 / +205.7 ps | +102.6 / +50.6 ps | 0 | 140 min, 17.8 GB | `pnr UNIT=scx` |
 
@@ -255,21 +257,21 @@ Proofs (`formal` in CI unless marked):
   model passes 7 cycles after 15 frames. The top-level tests at such phases
   (`top_review_skew_overtake` and `_honest`, fixed oscillators) stay at 1.82 and 1.54
   cycles, where the former rule split the channels.
-- The 8-frame start is missed in rare runs with a two-faced channel, and the start
-  window is shown by simulation only. Over seeds 1 to 500 of the frame testbench's start
-  with a two-faced channel and a late joiner (512-cycle frames, each band, the
-  `test-frame` build run by hand), the first start took up to 8.70 frames: seeds 381,
-  410 and 413 with the link model's half-cycle edges rounded to whole femtoseconds, and
-  seed 13 as well with exact edges. One channel locks early with the two-faced channel's
-  help while the other two stay in coarse mode a few cycles from it, because leaving
-  coarse mode needs two remote offsets within 2 cycles and the faulty channel denies
-  one. The gap then closes at the locked rule's one cycle a frame. Seeds 413 (wide band,
-  8.69 frames) and 410 (narrow, 8.44) run in `test-frame` with exact edges as known
-  failures. Such a run stops at the start failure, so it does not check the spread, the
-  late join or the cluster release that follow. `test-frame` runs seed 13 in both bands
-  with the rounded edges, with which it passes. The testbench counts a start at 3 cycles
-  in either band, and at the wide band's 4 cycles seed 413 would count at 7.69 frames.
-  The late join itself took 1.50 frames in every run that reached it.
+- The 8-frame start is missed in rare runs with a two-faced channel, after one redesign
+  of the handover from coarse rounds to the locked rule (a channel locks only after three
+  settled rounds in a row, and a catch-up step moves a channel that locked early and far
+  from the others before its cluster runs). Over seeds 1 to 2,000 of every band,
+  scenario and kind of link edge (`frame-start-sweep`, 24,000 runs at 512-cycle frames),
+  three starts with a two-faced channel take longer: seed 420 (8.40 frames, wide band),
+  1882 (9.34) and 1636 (9.69). One channel locks early with the faulty channel's help
+  while the other two are 2 to 6 cycles away, below the catch-up threshold of 6.5
+  cycles, and the gap closes at the locked rule's one cycle a frame. The threshold cannot
+  be lowered into the locked bounds without letting a restart move an edge. `test-frame`
+  runs these five cases with exact edges as known failures, and such a run stops at the
+  start failure, so it does not check the spread or the cluster release that follow. The
+  start time has a written bound (`doc/units/frame.rst`) only where every fault-free
+  channel is out of reset at the first start (7.1 frames); otherwise it rests on the sweep.
+  The late join took 1.50 frames in every run.
 - The read latency is proved unbounded only at the small sizes of the proof harness
   (9-beat R buffer, 4 outstanding bursts, 4-beat bursts, 3-slot result delay), where
   bursts of 5 to 16 beats are left out. At the package sizes it is proved to 36 steps
@@ -277,13 +279,10 @@ Proofs (`formal` in CI unless marked):
   its induction did not close (stopped after 15 minutes with bitwuzla). The invariants
   it rests on are proved by induction at the package sizes outside CI. The concurrent
   form of the property runs in every top-level test.
-- Two layouts miss timing after two runs each: the arbiter fails hold at BC by 3.7 ps on
-  a register-to-port path, and the scrubber fails setup at WC by 39.2 ps on an
-  input-to-output path (its runs were on the RTL before the write-back stamps got their
-  reset). The link's passing layout is of an earlier link RTL whose commit was not
-  recorded. Its rerun on the final RTL was stopped in the detailed router to leave memory
-  for the exchange's run and was not repeated. Hold is not checked on the paths between
-  the receive clocks and the core clock.
+- The layouts of units other than link, arb, scrub and frame did not record their
+  commits, and `doc/units/layout.rst` gives the last change of each unit's RTL instead.
+  Only the link, arb and scrub runs used the 20 ps hold repair margin. Hold is not
+  checked on the paths between the receive clocks and the core clock.
 - The vote of the agreed settings is timed only in the full-size synthesis runs, which
   have ideal clocks and no wires.
 - The gate-level tests run in Icarus on a testbench of their own, because Verilator did
