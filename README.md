@@ -265,8 +265,9 @@ Proofs (`formal` in CI unless marked):
   three starts with a two-faced channel take longer: seed 420 (8.40 frames, wide band),
   1882 (9.34) and 1636 (9.69). One channel locks early with the faulty channel's help
   while the other two are 2 to 6 cycles away, below the catch-up threshold of 6.5
-  cycles, and the gap closes at the locked rule's one cycle a frame. The threshold cannot
-  be lowered into the locked bounds without letting a restart move an edge. `test-frame`
+  cycles, and the gap closes at the locked rule's one cycle a frame. The threshold stays
+  above the codes that the locked bounds allow, so that the step never fires between
+  channels that are already locked together. `test-frame`
   runs these five cases with exact edges as known failures, and such a run stops at the
   start failure, so it does not check the spread or the cluster release that follow. The
   start time has a written bound (`doc/units/frame.rst`) only where every fault-free
@@ -342,5 +343,21 @@ Proofs (`formal` in CI unless marked):
   cannot confirm that the write queue was full, and no pair test meets a rebuild
   write-back (only scrub). The write-path model of two groups leaves out reads, bursts,
   B responses, the queue depth and a third group, and checks a hang as reachability.
+- The second tier is not in the block yet (Features), so none of its top-level tests,
+  proofs, figures or layouts exist, and the tier-2 first-beat latency, read throughput and
+  scrub period in the specification are computed, not measured. The tier-2 registers are
+  in the specification only, not in `sw/ldr_regs.tsv`. The report rotation moves to 32
+  frames once tier 2 is in the block.
+- `ldr_t2` has been simulated only in its unit testbench (`test-t2`), not synthesized or
+  laid out. Its write-back drop check and the clearing of older live copies compare
+  against all 24 request places within the push slot, which is the likely critical path
+  at 480 MHz. The 4-place push and R-beat queues in front of its buffer RAMs have no
+  proven bound, only a checker assertion and the tests. `stat.stray` is one bit, so an R
+  stray and a B stray in the same cycle count once. Verilator writes about 25 MB of C++
+  for the per-beat arrays of `ldr_t2_rd`, so `test-t2` builds at `-O0`.
+- `test-t2` never drives a skipped scrub word, never refuses a write-back (the legal
+  rates cannot), and gives a channel no requests after its own core reset. It checks
+  fault events in the faulty channel as non-zero rather than as exact counts, and it
+  does not check whether a cancelled read whose DRAM read was not yet sent is still sent.
 - The join test changes the scrub and rebuild settings without observing their effect, and the
   `LINK_COMP` restart test uses one even half-cycle value.
