@@ -116,11 +116,11 @@ threads (``FLOW_CORES``), up to four side by side on a machine shared with simul
 runs. Run time is the flow's own sum of its steps, and memory its peak. A run stopped in
 the detailed router was resumed from the global route, so its time counts the last
 router run only. Every unit was laid out on its final RTL except those noted below. The
-runs of link, arb and scrub give the commit they ran on. The earlier runs did not record
+runs of link, arb, scrub and frame give the commit they ran on. The earlier runs did not record
 theirs, so their rows give the last commit that changed the unit's own RTL files. Hold
 repair aims 20 ps past zero (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) since the
-arbiter's fast-corner miss. The link, arb and scrub runs used that margin and the
-earlier runs did not.
+arbiter's fast-corner miss. The link, arb, scrub and frame runs used that margin and
+the earlier runs did not.
 
 .. list-table::
    :header-rows: 1
@@ -161,10 +161,12 @@ earlier runs did not.
      - passes: 0 DRC violations, 13 minutes, 2.2 GB, RTL last changed in 7433a2c
    * - ``frame``
      - 4,096-cycle frames
-     - 8,310, 994 µm²
-     - +146.2 / +366.1 ps
-     - +29.8 / +18.1 ps
-     - passes: 0 DRC violations, 18 minutes, 2.9 GB
+     - 8,435, 1,012 µm²
+     - +89.5 / +364.3 ps
+     - +46.3 / +18.4 ps
+     - passes on commit ea6f22a (frame clock RTL of 03d6967, with the settled-round lock
+       and the catch-up step): 0 DRC violations, 18 minutes, 3.2 GB. The run before it,
+       on the RTL before the start change, passed with +146.2 / +366.1 ps setup
    * - ``regs``
      - 4,096-cycle frames
      - 19,327, 2,443 µm²

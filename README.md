@@ -175,7 +175,7 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | scrub coverage, scaled to 2^19 words and 4,096-cycle frames | every word within 34 million cycles | 33.55 million cycles (from 2^12 words at 512-cycle frames); 33.43 to 33.45 million (2^10 words) and 33.07 million (2^8 words, 1,024-cycle frames) | `coverage` (`top_scrub_cover`), `test-scrub` |
 | full-size synthesis, 2^19 words, slow corner before placement, `Groups` = 3 | no negative setup slack at 480 MHz | core clock +144.3 ps (scrub write-back queue into the share write queue), receive clocks +336.7 ps, crossings +254.6 ps; 334,508 cells with 256 macros, 902,684 µm²; port-to-port paths from `rst_ni` only, 244 ps at most | `synth` |
 | the same, `Groups` = 1 | no negative setup slack at 480 MHz | core clock +125.7 ps, receive clocks +257.0 ps, crossings +287.3 ps; 260,141 cells, 892,546 µm²; port-to-port paths from `rst_ni` only, 181 ps at most | `synth LDR_GROUPS=1` |
-| setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by every unit laid out: link, arb and scrub on their final RTL in this release, axi, scx, fault, codec, share, xsched and regs, and frame on its RTL before the start change; see the layout table | `pnr UNIT=...` |
+| setup and hold slack after routing, WC and BC, 480 MHz core and receive clocks | no negative slack | met by every unit laid out: link, arb, scrub and frame on their final RTL in this release, and axi, scx, fault, codec, share, xsched and regs; see the layout table | `pnr UNIT=...` |
 | line and branch coverage, every unit and the block | 90% each | lines 1,234 of 1,236 (99.8%), branches 761 of 761 (100%); every unit at 99.0% or more (table below) | `coverage` |
 | test-plan cover points | every point hit | all 7 hit | `coverage` |
 | one-line RTL mutants | 30, at most two waived | 67 drawn over eleven units and 3 written by hand for the half-cycle marker codes and the frame clock's band (rows 90 to 92), 8 removed (3 do not build, 5 lines gone); of the 62 in the table 60 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
@@ -185,8 +185,8 @@ map no longer match each other or the register table in `doc/interface.rst`.
 Layout runs (`make pnr`, stock OpenROAD flow on ASAP7, WC and BC corners, 480 MHz, two to four
 threads, up to four runs side by side on a machine shared with simulation; time and memory
 are the flow's own figures, and `doc/units/layout.rst` gives the commit of each run; the
-link, arb and scrub rows ran on commits 0e29926, 0e29926 and 5cb838e, whose RTL of those
-units is the final one):
+link, arb, scrub and frame rows ran on commits 0e29926, 0e29926, 5cb838e and ea6f22a,
+whose RTL of those units is the final one):
 
 | unit | size | cells | area | setup WC / BC | hold WC / BC | router DRC | time, memory | make target |
 |---|---|---|---|---|---|---|---|---|
@@ -194,7 +194,7 @@ units is the final one):
 | codec | encoder and decoder | 4,272 | 545 µm² | +45.2 / +245.3 ps | +9.5 / +19.5 ps | 0 | 12 min, 2.3 GB | `pnr UNIT=codec` |
 | share | 2^13 words, 4 macros | 28,150 | 16,840 µm² | +3.8 / +238.6 ps | +73.5 / +12.5 ps | 0 | 69 min, 14.2 GB | `pnr UNIT=share` |
 | xsched | 4,096-cycle frames | 5,313 | 731 µm² | +127.6 / +272.1 ps | +21.8 / +16.3 ps | 0 | 13 min, 2.2 GB | `pnr UNIT=xsched` |
-| frame | 4,096-cycle frames | 8,310 | 994 µm² | +146.2 / +366.1 ps | +29.8 / +18.1 ps | 0 | 18 min, 2.9 GB | `pnr UNIT=frame` |
+| frame | 4,096-cycle frames | 8,435 | 1,012 µm² | +89.5 / +364.3 ps | +46.3 / +18.4 ps | 0 | 18 min, 3.2 GB | `pnr UNIT=frame` |
 | regs | 4,096-cycle frames | 19,327 | 2,443 µm² | +164.7 / +298.1 ps | +28.5 / +40.6 ps | 0 | 57 min, 6.0 GB | `pnr UNIT=regs` |
 | scrub | 4,096-cycle frames, 2^13 words | 5,144 | 667 µm² | +272.7 / +350.7 ps | +36.4 / +16.9 ps | 0 | 19 min, 2.5 GB | `pnr UNIT=scrub` |
 | fault | 4,096-cycle frames | 12,361 | 1,655 µm² | +203.5 / +333.5 ps | +24.4 / +44.1 ps | 0 | 45 min, 4.3 GB | `pnr UNIT=fault` |
@@ -282,7 +282,7 @@ Proofs (`formal` in CI unless marked):
   form of the property runs in every top-level test.
 - The layouts of units other than link, arb, scrub and frame did not record their
   commits, and `doc/units/layout.rst` gives the last change of each unit's RTL instead.
-  Only the link, arb and scrub runs used the 20 ps hold repair margin. Hold is not
+  Only the link, arb, scrub and frame runs used the 20 ps hold repair margin. Hold is not
   checked on the paths between the receive clocks and the core clock.
 - The vote of the agreed settings is timed only in the full-size synthesis runs, which
   have ideal clocks and no wires.
