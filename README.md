@@ -180,7 +180,7 @@ map no longer match each other or the register table in `doc/interface.rst`.
 | test-plan cover points | every point hit | all 7 hit | `coverage` |
 | one-line RTL mutants | 30, at most two waived | 67 drawn over eleven units and 3 written by hand for the half-cycle marker codes and the frame clock's band (rows 90 to 92), 8 removed (3 do not build, 5 lines gone); of the 62 in the table 60 killed, 1 waived as equivalent, 1 proved equivalent by eqy | `mutants` |
 | gate-level tests of the synthesized netlist (2^12 words, 512-cycle frames, one group) | one top-level test passes, every control output known after reset from X | both pass on a netlist of the final RTL (242,667 cells): four copies write and read back six bursts at latency 32 with every channel released 2,066 or 2,067 cycles after its core reset, and every control output is known from reset cycle 2 to cycle 1,219 | `gls` |
-| CI run time | 120 minutes on 2 cores, about 30 on 8 | not known for this tree. A run pinned to 2 cores with taskset, from a clean clone of commit eaa267c (the final RTL and tests but for the list of known start failures) with an empty HOME, had passed lint, elab, every unit test and the formal proofs after 80 minutes, with 27 of the 62 top-level tests of CI and 6 of the 66 mutants done, and was stopped at the end of the working time; layouts and simulations ran on the other six cores. The other 35 top-level tests passed on that run's binaries beside it The earlier tree took 30.1 minutes (1,807 s) alone on 8 cores and 87.3 minutes (5,240 s) on 2 cores beside layouts (known issues) | `.ci/run` |
+| CI run time | 120 minutes on 2 cores, about 30 on 8 | not known for this tree. A run pinned to 2 cores with taskset, from a clean clone of commit eaa267c (the final RTL and tests but for the list of known start failures) with an empty HOME, had passed lint and elab and was still in its coverage, formal and mutant steps after 80 minutes, with no failure so far (the unit tests of arb, axi, codec and fault, 27 of the 62 top-level tests of CI, the proofs it had reached and 9 of the 66 mutants), when it was stopped at the end of the working time; layouts and simulations ran on the other six cores. The other 35 top-level tests passed on that run's binaries beside it, and `test-frame` and `test-t2` passed on commit ea6f22a The earlier tree took 30.1 minutes (1,807 s) alone on 8 cores and 87.3 minutes (5,240 s) on 2 cores beside layouts (known issues) | `.ci/run` |
 
 Layout runs (`make pnr`, stock OpenROAD flow on ASAP7, WC and BC corners, 480 MHz, two to four
 threads, up to four runs side by side on a machine shared with simulation; time and memory
