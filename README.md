@@ -218,6 +218,7 @@ and testbench code excluded, two exclusions listed in `dv/cover/exclusions.txt`)
 | fault | 202/204 | 122/122 |
 | scrub | 48/48 | 66/66 |
 | regs | 196/196 | 46/46 |
+| t2 (from `test-t2` with coverage on commit a3427d9, before its restart case was added) | 149/149 | 210/217 |
 | top, packages, interfaces and synchronizers | 9/9 | 8/8 |
 
 Proofs (`formal` in CI unless marked):
