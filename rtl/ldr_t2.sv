@@ -63,9 +63,6 @@ module ldr_t2
 );
 
   localparam int unsigned BlockW = T2WordsLog2 - T2BeatW;
-  localparam int unsigned PhysSlots = 2 * PwbRequests;
-  localparam int unsigned PhysW = $clog2(PhysSlots);
-  localparam int unsigned ReadCountW = $clog2(MgrMaxReads + 1);
 
   if (T2ShareBase % ShareBaseAlign != 0) begin : gen_bad_base
     $error("ldr_t2: T2ShareBase must be a multiple of 2048");
@@ -93,22 +90,22 @@ module ldr_t2
   end
 
   // READ SIDE
-  logic [PhysSlots-1:0][       BlockW-1:0] block;
-  logic [PhysSlots-1:0][MgrBlockWords-1:0] live;
-  logic [          1:0]                    snoop_valid;
-  logic [          1:0][  T2WordsLog2-1:0] snoop_word;
-  logic [          1:0][        PhysW-1:0] snoop_phys;
-  logic                                    ovr_valid;
-  logic [        PhysW-1:0]                ovr_phys;
-  logic [      T2BeatW-1:0]                ovr_offset;
-  logic [     MgrDataW-1:0]                ovr_data;
-  logic [   ReadCountW-1:0]                rd_outstanding;
-  logic                                    rd_waiting;
-  logic                                    rd_stray;
-  logic                                    wr_stray;
-  logic                                    arvalid;
-  logic                                    awvalid;
-  logic                                    wvalid;
+  logic [    PwbPlaces-1:0][       BlockW-1:0] block;
+  logic [    PwbPlaces-1:0][MgrBlockWords-1:0] live;
+  logic [              1:0]                    snoop_valid;
+  logic [              1:0][  T2WordsLog2-1:0] snoop_word;
+  logic [              1:0][    PwbPlaceW-1:0] snoop_phys;
+  logic                                        ovr_valid;
+  logic [    PwbPlaceW-1:0]                    ovr_phys;
+  logic [      T2BeatW-1:0]                    ovr_offset;
+  logic [     MgrDataW-1:0]                    ovr_data;
+  logic [MgrReadCountW-1:0]                    rd_outstanding;
+  logic                                        rd_waiting;
+  logic                                        rd_stray;
+  logic                                        wr_stray;
+  logic                                        arvalid;
+  logic                                        awvalid;
+  logic                                        wvalid;
 
   ldr_t2_rd #(
       .T2WordsLog2 (T2WordsLog2),

@@ -59,6 +59,9 @@ package ldr_t2_pkg;
   localparam int unsigned PwbProcRequests = PwbRequests - PwbReservedRequests;
   localparam int unsigned PwbLeaveSlotsFull = 1088;  // request close to leave
   localparam int unsigned PwbIndexW = $clog2(PwbRequests);
+  localparam int unsigned PwbPlaces = 2 * PwbRequests;  // data places, two for each request
+  localparam int unsigned PwbPlaceW = $clog2(PwbPlaces);
+  localparam int unsigned MgrReadCountW = $clog2(MgrMaxReads + 1);
   localparam int unsigned PwbScrubRequests = T2ScrubEntries;  // kept for scrub write-backs
   localparam int unsigned PwbRebuildRequests = T2RebuildEntries;  // kept for rebuild write-backs
   localparam int unsigned T2StampW = 12;  // slot stamp, wider than any write-back age

@@ -9,10 +9,7 @@ module ldr_t2_rd
     /* verilator lint_on VARHIDDEN */
     parameter logic [MgrAddrW-1:0] T2ShareBase = '0,
     parameter int unsigned T2FetchSlots = T2FetchSlotsFull,
-    localparam int unsigned BlockW = T2WordsLog2 - T2BeatW,
-    localparam int unsigned PhysSlots = 2 * PwbRequests,
-    localparam int unsigned PhysW = $clog2(PhysSlots),
-    localparam int unsigned ReadCountW = $clog2(MgrMaxReads + 1)
+    localparam int unsigned BlockW = T2WordsLog2 - T2BeatW
 ) (
     input logic                clk_i,
     input logic                rst_ni,
@@ -26,19 +23,19 @@ module ldr_t2_rd
     ldr_t2land_if.t2  land,
 
     // pending-write buffer
-    input logic [PhysSlots-1:0][        BlockW-1:0] block_i,
-    input logic [PhysSlots-1:0][MgrBlockWords-1:0] live_i,
-    input logic [          1:0]                     snoop_valid_i,
-    input logic [          1:0][   T2WordsLog2-1:0] snoop_word_i,
-    input logic [          1:0][         PhysW-1:0] snoop_phys_i,
+    input logic [PwbPlaces-1:0][       BlockW-1:0] block_i,
+    input logic [PwbPlaces-1:0][MgrBlockWords-1:0] live_i,
+    input logic [          1:0]                    snoop_valid_i,
+    input logic [          1:0][  T2WordsLog2-1:0] snoop_word_i,
+    input logic [          1:0][    PwbPlaceW-1:0] snoop_phys_i,
 
-    output logic                ovr_valid_o,
-    output logic [   PhysW-1:0] ovr_phys_o,
-    output logic [ T2BeatW-1:0] ovr_offset_o,
-    input  logic [MgrDataW-1:0] ovr_data_i,
+    output logic                 ovr_valid_o,
+    output logic [PwbPlaceW-1:0] ovr_phys_o,
+    output logic [  T2BeatW-1:0] ovr_offset_o,
+    input  logic [ MgrDataW-1:0] ovr_data_i,
 
-    output logic [ReadCountW-1:0] rd_outstanding_o,
-    output logic                  rd_waiting_o,
+    output logic [MgrReadCountW-1:0] rd_outstanding_o,
+    output logic                     rd_waiting_o,
 
     output logic [MgrReadIdW-1:0] m_axi_arid_o,
     output logic [  MgrAddrW-1:0] m_axi_araddr_o,
@@ -91,7 +88,7 @@ module ldr_t2_rd
   logic [Entries-1:0][         Beats-1:0] landed_q;
   logic [Entries-1:0][         Beats-1:0] closed_q;  // landing read done
   logic [Entries-1:0][         Beats-1:0] ovr_q;  // share taken from the buffer
-  logic [Entries-1:0][Beats-1:0][PhysW-1:0] ovr_phys_q;
+  logic [Entries-1:0][Beats-1:0][PwbPlaceW-1:0] ovr_phys_q;
 
   // ACCEPTANCE
   logic                     proc_accept;
@@ -126,13 +123,13 @@ module ldr_t2_rd
 
   // LOOKUP PIPELINE
   // Reads accepted in slot A look up the buffer in A+2 and enter the issue queue then.
-  logic [NumLookups-1:0]              s1_valid_q;
-  logic [NumLookups-1:0][EntryW-1:0]  s1_entry_q;
-  logic [NumLookups-1:0]              s2_valid_q;
-  logic [NumLookups-1:0][EntryW-1:0]  s2_entry_q;
-  logic [NumLookups-1:0]              lookup;
-  logic [NumLookups-1:0][Beats-1:0]   lookup_hit;
-  logic [NumLookups-1:0][Beats-1:0][PhysW-1:0] lookup_phys;
+  logic [NumLookups-1:0]                            s1_valid_q;
+  logic [NumLookups-1:0][EntryW-1:0]                s1_entry_q;
+  logic [NumLookups-1:0]                            s2_valid_q;
+  logic [NumLookups-1:0][EntryW-1:0]                s2_entry_q;
+  logic [NumLookups-1:0]                            lookup;
+  logic [NumLookups-1:0][ Beats-1:0]                lookup_hit;
+  logic [NumLookups-1:0][ Beats-1:0][PwbPlaceW-1:0] lookup_phys;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -150,13 +147,13 @@ module ldr_t2_rd
 
   for (genvar k = 0; k < NumLookups; k++) begin : gen_lookup
     logic [T2WordsLog2-1:0] base;
-    logic [PhysSlots-1:0]   same_block;
-    logic [PhysSlots-1:0]   next_block;
+    logic [  PwbPlaces-1:0] same_block;
+    logic [  PwbPlaces-1:0] next_block;
 
     assign lookup[k] = active_i & s2_valid_q[k] & busy_q[s2_entry_q[k]];
     assign base = addr_q[s2_entry_q[k]];
 
-    for (genvar x = 0; x < PhysSlots; x++) begin : gen_block
+    for (genvar x = 0; x < PwbPlaces; x++) begin : gen_block
       assign same_block[x] = block_i[x] == base[T2WordsLog2-1:T2BeatW];
       assign next_block[x] = block_i[x] == base[T2WordsLog2-1:T2BeatW] + 1'b1;
     end
@@ -170,11 +167,11 @@ module ldr_t2_rd
       always_comb begin
         lookup_hit[k][i]  = 1'b0;
         lookup_phys[k][i] = '0;
-        for (int unsigned x = 0; x < PhysSlots; x++) begin
+        for (int unsigned x = 0; x < PwbPlaces; x++) begin
           if (live_i[x][position[T2BeatW-1:0]] &&
               (position[T2BeatW] ? next_block[x] : same_block[x])) begin
             lookup_hit[k][i]  = 1'b1;
-            lookup_phys[k][i] = PhysW'(x);
+            lookup_phys[k][i] = PwbPlaceW'(x);
           end
         end
       end
@@ -184,11 +181,11 @@ module ldr_t2_rd
   // SNOOP
   // Every written push is matched against the waiting reads here and applied in the next
   // cycle. The landing read of slot n-2 takes a push of slot n-3 from this stage.
-  logic [1:0][Entries-1:0]              sn_hit;
-  logic [1:0][Entries-1:0][T2BeatW-1:0] sn_beat;
-  logic [1:0][Entries-1:0]              sn_hit_q;
-  logic [1:0][Entries-1:0][T2BeatW-1:0] sn_beat_q;
-  logic [1:0][PhysW-1:0]                sn_phys_q;
+  logic [1:0][  Entries-1:0]              sn_hit;
+  logic [1:0][  Entries-1:0][T2BeatW-1:0] sn_beat;
+  logic [1:0][  Entries-1:0]              sn_hit_q;
+  logic [1:0][  Entries-1:0][T2BeatW-1:0] sn_beat_q;
+  logic [1:0][PwbPlaceW-1:0]              sn_phys_q;
 
   for (genvar j = 0; j < 2; j++) begin : gen_snoop
     for (genvar e = 0; e < Entries; e++) begin : gen_entry
@@ -276,14 +273,14 @@ module ldr_t2_rd
   end
 
   // landing read in n-2
-  logic               l2_read;
-  logic               l2_ovr;
-  logic [PhysW-1:0]   l2_phys;
-  logic               l2_landed;
-  logic               l2_fwd;
-  logic [MgrDataW-1:0] l2_fwd_data;
-  logic               l2_ram;
-  logic [T2BeatW-1:0] l2_offset;
+  logic                 l2_read;
+  logic                 l2_ovr;
+  logic [PwbPlaceW-1:0] l2_phys;
+  logic                 l2_landed;
+  logic                 l2_fwd;
+  logic [ MgrDataW-1:0] l2_fwd_data;
+  logic                 l2_ram;
+  logic [  T2BeatW-1:0] l2_offset;
 
   assign l2_read = active_i & l2_q.valid;
   assign l2_offset = addr_q[l2_q.entry][T2BeatW-1:0] + l2_q.beat;
@@ -515,7 +512,7 @@ module ldr_t2_rd
   logic [MgrAddrW-1:0]                 ar_addr_q;
   logic [7:0]                          ar_len_q;
   logic                                ar_fire;
-  logic [ReadCountW-1:0]               outstanding_q;
+  logic [MgrReadCountW-1:0]               outstanding_q;
   logic                                r_done;
 
   assign iq_entry = iq_q[0][EntryW-1:0];
@@ -524,7 +521,7 @@ module ldr_t2_rd
   assign ar_fire = m_axi_arvalid_o & m_axi_arready_i;
   assign r_done = r_fire & r_known & m_axi_rlast_i;
   assign ar_load = (iq_count_q != 0) & ~iq_stale & (~ar_valid_q | ar_fire) &
-      ((outstanding_q + ReadCountW'(ar_valid_q)) < ReadCountW'(MgrMaxReads)) &
+      ((outstanding_q + MgrReadCountW'(ar_valid_q)) < MgrReadCountW'(MgrMaxReads)) &
       ~out_q[iq_entry][iq_gen];
   assign iq_pop = (iq_count_q != 0) & (iq_stale | ar_load);
 
@@ -568,7 +565,7 @@ module ldr_t2_rd
         ar_addr_q <= T2ShareBase + MgrAddrW'(addr_q[iq_entry]) * MgrAddrW'(ShareBytes);
         ar_len_q <= 8'(last_q[iq_entry]);
       end
-      outstanding_q <= outstanding_q + ReadCountW'(ar_fire) - ReadCountW'(r_done);
+      outstanding_q <= outstanding_q + MgrReadCountW'(ar_fire) - MgrReadCountW'(r_done);
     end
   end
 

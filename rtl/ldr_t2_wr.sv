@@ -9,10 +9,7 @@ module ldr_t2_wr
     /* verilator lint_on VARHIDDEN */
     parameter logic [MgrAddrW-1:0] T2ShareBase = '0,
     parameter int unsigned PwbLeaveSlots = PwbLeaveSlotsFull,
-    localparam int unsigned BlockW = T2WordsLog2 - T2BeatW,
-    localparam int unsigned PhysSlots = 2 * PwbRequests,
-    localparam int unsigned PhysW = $clog2(PhysSlots),
-    localparam int unsigned ReadCountW = $clog2(MgrMaxReads + 1)
+    localparam int unsigned BlockW = T2WordsLog2 - T2BeatW
 ) (
     input logic                clk_i,
     input logic                rst_ni,
@@ -23,23 +20,23 @@ module ldr_t2_wr
     ldr_t2push_if.t2 wb_push,
 
     // buffer state for the lookup
-    output logic [PhysSlots-1:0][         BlockW-1:0] block_o,
-    output logic [PhysSlots-1:0][MgrBlockWords-1:0] live_o,
+    output logic [PwbPlaces-1:0][       BlockW-1:0] block_o,
+    output logic [PwbPlaces-1:0][MgrBlockWords-1:0] live_o,
 
     // written pushes for the snoop, proc_push first
     output logic [1:0]                  snoop_valid_o,
     output logic [1:0][T2WordsLog2-1:0] snoop_word_o,
-    output logic [1:0][      PhysW-1:0] snoop_phys_o,
+    output logic [1:0][  PwbPlaceW-1:0] snoop_phys_o,
 
     // buffered share of a landing beat, data in the next cycle
-    input  logic                   ovr_valid_i,
-    input  logic [      PhysW-1:0] ovr_phys_i,
-    input  logic [    T2BeatW-1:0] ovr_offset_i,
-    output logic [MgrDataW-1:0] ovr_data_o,
+    input  logic                 ovr_valid_i,
+    input  logic [PwbPlaceW-1:0] ovr_phys_i,
+    input  logic [  T2BeatW-1:0] ovr_offset_i,
+    output logic [ MgrDataW-1:0] ovr_data_o,
 
     // read side of the manager
-    input logic [ReadCountW-1:0] rd_outstanding_i,
-    input logic                  rd_waiting_i,
+    input logic [MgrReadCountW-1:0] rd_outstanding_i,
+    input logic                     rd_waiting_i,
 
     output logic [MgrReadIdW-1:0] m_axi_awid_o,
     output logic [  MgrAddrW-1:0] m_axi_awaddr_o,
@@ -79,9 +76,9 @@ module ldr_t2_wr
   localparam int unsigned FillGapW = $clog2(FillGapCycles);
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueW = $clog2(QueueDepth + 1);
-  localparam int unsigned AwQueueW = $clog2(PhysSlots + 1);
+  localparam int unsigned AwQueueW = $clog2(PwbPlaces + 1);
 
-  if (ProcPhys + ScrubPhys + RebuildPhys != PhysSlots || ProcPhys != SetRows) begin : gen_bad_pool
+  if (ProcPhys + ScrubPhys + RebuildPhys != PwbPlaces || ProcPhys != SetRows) begin : gen_bad_pool
     $error("ldr_t2_wr: pools do not fill the two data sets");
   end
 
@@ -97,9 +94,9 @@ module ldr_t2_wr
   // Each source allocates its physical slots in turn from twice its share of requests, so
   // a slot is reused at least PwbLeaveSlots after it left. A landing beat that points at
   // it from its lookup is launched before then.
-  function automatic logic [PhysW-1:0] pool_base(input int unsigned source);
+  function automatic logic [PwbPlaceW-1:0] pool_base(input int unsigned source);
     return (source == SrcProc) ? '0 :
-        (source == SrcScrub) ? PhysW'(ProcPhys) : PhysW'(ProcPhys + ScrubPhys);
+        (source == SrcScrub) ? PwbPlaceW'(ProcPhys) : PwbPlaceW'(ProcPhys + ScrubPhys);
   endfunction
 
   function automatic int unsigned pool_size(input int unsigned source);
@@ -112,18 +109,18 @@ module ldr_t2_wr
   endfunction
 
   // REQUEST TABLE
-  logic [PhysSlots-1:0]                used_q;
-  logic [PhysSlots-1:0]                closed_q;
-  logic [PhysSlots-1:0][   BlockW-1:0] block_q;
-  logic [PhysSlots-1:0][  T2BeatW-1:0] first_q;
-  logic [PhysSlots-1:0][  T2BeatW-1:0] last_q;
-  logic [PhysSlots-1:0][    Lanes-1:0] strobe_q;
-  logic [PhysSlots-1:0][    Lanes-1:0] live_q;
-  logic [PhysSlots-1:0][ T2StampW-1:0] open_stamp_q;
+  logic [ PwbPlaces-1:0]                used_q;
+  logic [ PwbPlaces-1:0]                closed_q;
+  logic [ PwbPlaces-1:0][   BlockW-1:0] block_q;
+  logic [ PwbPlaces-1:0][  T2BeatW-1:0] first_q;
+  logic [ PwbPlaces-1:0][  T2BeatW-1:0] last_q;
+  logic [ PwbPlaces-1:0][    Lanes-1:0] strobe_q;
+  logic [ PwbPlaces-1:0][    Lanes-1:0] live_q;
+  logic [ PwbPlaces-1:0][ T2StampW-1:0] open_stamp_q;
 
   logic [NumSources-1:0]                open_valid_q;
-  logic [NumSources-1:0][    PhysW-1:0] open_phys_q;
-  logic [NumSources-1:0][    PhysW-1:0] alloc_q;
+  logic [NumSources-1:0][PwbPlaceW-1:0] open_phys_q;
+  logic [NumSources-1:0][PwbPlaceW-1:0] alloc_q;
   logic [NumSources-1:0][          3:0] count_q;
 
   assign block_o = block_q;
@@ -135,7 +132,7 @@ module ldr_t2_wr
   logic [NumSources-1:0]                  push_written;  // strobe high, data stored
   logic [NumSources-1:0][T2WordsLog2-1:0] push_word;
   logic [NumSources-1:0][   MgrDataW-1:0] push_share;
-  logic [NumSources-1:0][      PhysW-1:0] push_phys;
+  logic [NumSources-1:0][      PwbPlaceW-1:0] push_phys;
   logic [NumSources-1:0]                  push_close;  // the push ends its request
   logic [NumSources-1:0]                  room;
   logic [NumSources-1:0][T2WordsLog2-1:0] open_word;
@@ -181,14 +178,14 @@ module ldr_t2_wr
   // WRITE-BACK DROP CHECK
   // The newest push to a word is the only one whose lane is live, and its stamp follows
   // from its request's open stamp, so one compare per request covers the drop window.
-  logic [PhysSlots-1:0] drop_hit;
+  logic [PwbPlaces-1:0] drop_hit;
   logic [T2BeatW-1:0] wb_offset;
   logic [BlockW-1:0] wb_block;
 
   assign wb_offset = push_word[SrcScrub][T2BeatW-1:0];
   assign wb_block  = push_word[SrcScrub][T2WordsLog2-1:T2BeatW];
 
-  for (genvar x = 0; x < PhysSlots; x++) begin : gen_drop
+  for (genvar x = 0; x < PwbPlaces; x++) begin : gen_drop
     logic [T2StampW-1:0] lane_stamp;
 
     assign lane_stamp = open_stamp_q[x] + T2StampW'(wb_offset - first_q[x]);
@@ -231,10 +228,10 @@ module ldr_t2_wr
   assign snoop_phys_o[1] = wb_rebuild ? push_phys[SrcRebuild] : push_phys[SrcScrub];
 
   // LEAVE
-  logic [PhysSlots-1:0]               leave;
-  logic [PhysSlots-1:0][T2StampW-1:0] close_stamp;
+  logic [PwbPlaces-1:0]               leave;
+  logic [PwbPlaces-1:0][T2StampW-1:0] close_stamp;
 
-  for (genvar x = 0; x < PhysSlots; x++) begin : gen_leave
+  for (genvar x = 0; x < PwbPlaces; x++) begin : gen_leave
     assign close_stamp[x] = open_stamp_q[x] + T2StampW'(last_q[x] - first_q[x]);
     assign leave[x] = active_i & used_q[x] & closed_q[x] &
         ((now_i - close_stamp[x]) == T2StampW'(PwbLeaveSlots));
@@ -245,7 +242,7 @@ module ldr_t2_wr
   always_comb begin
     left_count = '0;
     for (int unsigned s = 0; s < NumSources; s++) begin
-      for (int unsigned x = 0; x < PhysSlots; x++) begin
+      for (int unsigned x = 0; x < PwbPlaces; x++) begin
         if (leave[x] && x >= 32'(pool_base(s)) && x < 32'(pool_base(s)) + pool_size(s)) begin
           left_count[s] = left_count[s] + 1'b1;
         end
@@ -280,7 +277,7 @@ module ldr_t2_wr
       end
     end else begin
       // leave
-      for (int unsigned x = 0; x < PhysSlots; x++) begin
+      for (int unsigned x = 0; x < PwbPlaces; x++) begin
         if (leave[x]) begin
           used_q[x] <= 1'b0;
           live_q[x] <= '0;
@@ -299,10 +296,10 @@ module ldr_t2_wr
       // clears its word in the open scrub request, which is sent after it
       for (int unsigned s = 0; s < NumSources; s++) begin
         if (push_written[s]) begin
-          for (int unsigned x = 0; x < PhysSlots; x++) begin
+          for (int unsigned x = 0; x < PwbPlaces; x++) begin
             if (used_q[x] && block_q[x] == push_word[s][T2WordsLog2-1:T2BeatW]) begin
               live_q[x][push_word[s][T2BeatW-1:0]] <= 1'b0;
-              if (s == SrcProc && open_valid_q[SrcScrub] && PhysW'(x) == open_phys_q[SrcScrub])
+              if (s == SrcProc && open_valid_q[SrcScrub] && PwbPlaceW'(x) == open_phys_q[SrcScrub])
               begin
                 strobe_q[x][push_word[s][T2BeatW-1:0]] <= 1'b0;
               end
@@ -322,13 +319,13 @@ module ldr_t2_wr
             open_stamp_q[alloc_q[s]] <= now_i;
             strobe_q[alloc_q[s]] <= '0;
             live_q[alloc_q[s]] <= '0;
-            alloc_q[s] <= (alloc_q[s] == pool_base(s) + PhysW'(pool_size(s) - 1)) ?
+            alloc_q[s] <= (alloc_q[s] == pool_base(s) + PwbPlaceW'(pool_size(s) - 1)) ?
                 pool_base(s) : alloc_q[s] + 1'b1;
           end
           last_q[push_phys[s]] <= push_word[s][T2BeatW-1:0];
           if (push_written[s]) begin
             strobe_q[push_phys[s]][push_word[s][T2BeatW-1:0]] <= 1'b1;
-            live_q[push_phys[s]][push_word[s][T2BeatW-1:0]] <= 1'b1;
+            live_q[push_phys[s]][push_word[s][T2BeatW-1:0]]   <= 1'b1;
           end
           if (close_new[s]) begin
             closed_q[push_phys[s]] <= 1'b1;
@@ -355,11 +352,11 @@ module ldr_t2_wr
   // SEND QUEUE
   // Requests go to the manager in close order. Closes of open requests belong to the
   // previous slot, so they go ahead of this slot's closes.
-  logic [PhysSlots-1:0][PhysW-1:0] send_q;
-  logic [ AwQueueW-1:0]            send_count_q;
-  logic                            send_pop;
-  logic [NumSources*2-1:0]         send_push;
-  logic [NumSources*2-1:0][PhysW-1:0] send_phys;
+  logic [   PwbPlaces-1:0][PwbPlaceW-1:0] send_q;
+  logic [    AwQueueW-1:0]                send_count_q;
+  logic                                   send_pop;
+  logic [NumSources*2-1:0]                send_push;
+  logic [NumSources*2-1:0][PwbPlaceW-1:0] send_phys;
 
   for (genvar s = 0; s < NumSources; s++) begin : gen_send
     assign send_push[s] = close_open[s];
@@ -376,7 +373,7 @@ module ldr_t2_wr
       logic [AwQueueW-1:0] level;
       level = send_count_q;
       if (send_pop) begin
-        for (int unsigned i = 0; i + 1 < PhysSlots; i++) begin
+        for (int unsigned i = 0; i + 1 < PwbPlaces; i++) begin
           send_q[i] <= send_q[i+1];
         end
         level = level - 1'b1;
@@ -418,12 +415,12 @@ module ldr_t2_wr
     end
   end
 
-  function automatic logic phys_set(input logic [PhysW-1:0] phys);
-    return phys >= PhysW'(SetRows);
+  function automatic logic phys_set(input logic [PwbPlaceW-1:0] phys);
+    return phys >= PwbPlaceW'(SetRows);
   endfunction
 
-  function automatic logic [RowW-1:0] phys_row(input logic [PhysW-1:0] phys);
-    return phys_set(phys) ? RowW'(phys - PhysW'(SetRows)) : RowW'(phys);
+  function automatic logic [RowW-1:0] phys_row(input logic [PwbPlaceW-1:0] phys);
+    return phys_set(phys) ? RowW'(phys - PwbPlaceW'(SetRows)) : RowW'(phys);
   endfunction
 
   // push queues, one per set
@@ -464,7 +461,7 @@ module ldr_t2_wr
   // DRAM write beat reads
   logic                 wjob_valid_q;
   logic                 wjob_fill_q;
-  logic [    PhysW-1:0] wjob_phys_q;
+  logic [    PwbPlaceW-1:0] wjob_phys_q;
   logic [  T2BeatW-1:0] wjob_beat_q;
   logic [  T2BeatW-1:0] wjob_last_q;
   logic                 wread_want;
@@ -619,7 +616,7 @@ module ldr_t2_wr
   logic                   wbeat_take;
 
   logic                   aw_fill_q;
-  logic [    PhysW-1:0]   aw_phys_q;
+  logic [    PwbPlaceW-1:0]   aw_phys_q;
 
   localparam int unsigned ReqTotalW = $clog2(MgrMaxRequests + 1);
 
@@ -782,11 +779,11 @@ module ldr_t2_wr
 
   // RESPONSES
   // B returns in AW order on the one write ID. A request that left before its B is late.
-  logic [MgrMaxWrites-1:0]            bq_fill_q;
-  logic [MgrMaxWrites-1:0]            bq_left_q;
-  logic [MgrMaxWrites-1:0][PhysW-1:0] bq_phys_q;
-  logic [ WriteCountW-1:0]            bq_count_q;
-  logic                               b_match;
+  logic [MgrMaxWrites-1:0]                bq_fill_q;
+  logic [MgrMaxWrites-1:0]                bq_left_q;
+  logic [MgrMaxWrites-1:0][PwbPlaceW-1:0] bq_phys_q;
+  logic [ WriteCountW-1:0]                bq_count_q;
+  logic                                   b_match;
 
   assign writes_out = bq_count_q;
   assign b_match = b_fire & (bq_count_q != 0) & (m_axi_bid_i == MgrReadIdW'(MgrWriteId));

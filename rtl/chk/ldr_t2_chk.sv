@@ -4,12 +4,9 @@ module ldr_t2_chk
   import ldr_t2_pkg::*;
 #(
     parameter int unsigned PwbLeaveSlots = PwbLeaveSlotsFull,
-    parameter int unsigned PhysSlots = 2 * PwbRequests,
-    localparam int unsigned PhysW = $clog2(PhysSlots),
     localparam int unsigned Entries = T2LandingEntries,
     localparam int unsigned EntryW = T2LandingIndexW,
     localparam int unsigned Beats = MaxBurstBeats,
-    localparam int unsigned ReadCountW = $clog2(MgrMaxReads + 1),
     localparam int unsigned WriteCountW = $clog2(MgrMaxWrites + 1)
 ) (
     input logic                clk_i,
@@ -31,17 +28,17 @@ module ldr_t2_chk
     input logic        rvalid,
     input logic        stray,
     input logic        r_known,
-    input logic [ReadCountW-1:0] reads_out,
+    input logic [MgrReadCountW-1:0] reads_out,
     input logic [WriteCountW-1:0] writes_out,
 
     // PENDING-WRITE BUFFER
     input logic [2:0][3:0]                 pool_count,
-    input logic [PhysSlots-1:0]            used,
-    input logic [PhysSlots-1:0]            closed,
-    input logic [PhysSlots-1:0]            leave,
-    input logic [PhysSlots-1:0][T2StampW-1:0] close_stamp,
+    input logic [PwbPlaces-1:0]            used,
+    input logic [PwbPlaces-1:0]            closed,
+    input logic [PwbPlaces-1:0]            leave,
+    input logic [PwbPlaces-1:0][T2StampW-1:0] close_stamp,
     input logic [2:0]                      opened,  // a push opened a request, per source
-    input logic [2:0][PhysW-1:0]           opened_phys,
+    input logic [2:0][PwbPlaceW-1:0]           opened_phys,
     input logic [1:0]                      wq_full_drop,
     input logic                            rq_full_drop,
 
@@ -52,7 +49,7 @@ module ldr_t2_chk
     input logic [Entries-1:0]              busy,
     input logic [Entries-1:0][Beats-1:0]   closed_beat,
     input logic [Entries-1:0][Beats-1:0]   ovr,
-    input logic [Entries-1:0][Beats-1:0][PhysW-1:0] ovr_phys,
+    input logic [Entries-1:0][Beats-1:0][PwbPlaceW-1:0] ovr_phys,
     input logic                            landed_late  // an R beat written after its landing read
 );
 
@@ -64,7 +61,8 @@ module ldr_t2_chk
   a_aw_held: assert property (awvalid && !awready |=> awvalid && $stable(aw));
   a_w_held: assert property (wvalid && !wready |=> wvalid && $stable(w));
   a_ar_held: assert property (arvalid && !arready |=> arvalid && $stable(ar));
-  a_reads_bound: assert property (reads_out <= ReadCountW'(MgrMaxReads));
+  a_reads_bound :
+  assert property (reads_out <= MgrReadCountW'(MgrMaxReads));
   a_writes_bound: assert property (writes_out <= WriteCountW'(MgrMaxWrites));
   a_b_outstanding: assert property (bvalid |-> writes_out != 0 || stray);
   a_r_outstanding: assert property (rvalid |-> r_known || stray);
@@ -76,7 +74,7 @@ module ldr_t2_chk
   a_push_queue: assert property (wq_full_drop == '0);
   a_r_queue: assert property (!rq_full_drop);
 
-  for (genvar x = 0; x < PhysSlots; x++) begin : gen_phys
+  for (genvar x = 0; x < PwbPlaces; x++) begin : gen_phys
     // A closed request leaves exactly PwbLeaveSlots after its last push, never later.
     a_leave_exact: assert property (leave[x] |-> now - close_stamp[x] == T2StampW'(PwbLeaveSlots));
     a_leave_not_missed: assert property (
